@@ -1,0 +1,713 @@
+Popayan-BB interface specification
+==================================
+
+Popayan-BB is a GNSS acquisition and tracking engine for one frequency band.
+It takes complex samples from an RF front end, correlates them for up to
+``NUM_CHANNELS`` tracking channels, closes the carrier and code loops in
+hardware, and writes every result as a 64-byte record into a ring in DRAM.
+Firmware controls it through AXI4-Lite registers and a command queue. This
+document says what is seen at the ports and registers, exactly enough to build
+a reference model from it. Where two requests can meet on one address or
+resource, it gives the outcome or says that the order is free.
+
+The block has two parameters. ``NUM_CHANNELS`` is 48 in the product and 8 in
+the layout build. ``NUM_LANES`` is 512 in the product and 64 in the layout
+build. Memory sizes do not depend on them.
+
+Ports
+-----
+
+Every port is synchronous to ``core_clk`` except the front-end group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``fe_clk``
+     - in
+     - 1
+     - front-end sample clock, 40.92 MHz
+   * - ``fe_rst_n``
+     - in
+     - 1
+     - front-end reset, active low, asserted asynchronously
+   * - ``fe_valid``
+     - in
+     - 1
+     - a sample is present on ``fe_i`` and ``fe_q``
+   * - ``fe_i``, ``fe_q``
+     - in
+     - 4 each
+     - sample codes, sign-magnitude (see Samples)
+   * - ``core_clk``
+     - in
+     - 1
+     - core clock, 409.2 MHz
+   * - ``core_rst_n``
+     - in
+     - 1
+     - core reset, active low, asserted asynchronously; ARESETn of both AXI ports
+   * - ``s_axil_*``
+     - slave
+     - 16-bit address, 32-bit data
+     - AXI4-Lite register port (AW, W, B, AR, R channels, ``*prot`` ignored)
+   * - ``m_axi_aw*``
+     - master
+     - 40-bit address, ID 4 bits
+     - AXI4 write address: ``awid`` is always 0, ``awlen`` 7, ``awsize`` 3, ``awburst`` INCR, ``awcache`` 4'b0011, ``awprot`` 3'b000
+   * - ``m_axi_w*``
+     - master
+     - 64-bit data
+     - ``wstrb`` all ones, ``wlast`` on the eighth beat
+   * - ``m_axi_b*``
+     - master
+     - ID 4 bits, resp 2 bits
+     - write response
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``IRQ_STATUS & IRQ_MASK`` is non-zero
+
+There are no read channels on the master port.
+
+Samples
+-------
+
+The front end presents one complex sample per ``fe_clk`` cycle in which
+``fe_valid`` is high. Each component is a sign-magnitude code. In 4-bit mode
+``fe_i[3]`` is the sign *s* and ``fe_i[2:0]`` the magnitude *m*. In 2-bit mode
+(``CTRL.TWO_BIT``) ``fe_i[1]`` is the sign and ``fe_i[0]`` the magnitude, and
+``fe_i[3:2]`` are ignored. The sample level is (1 - 2\ *s*)(2\ *m* + 1), so
+4-bit samples take the odd levels -15 to 15 and 2-bit samples -3 to 3.
+``fe_q`` is coded in the same way.
+
+Sample time and blocks
+~~~~~~~~~~~~~~~~~~~~~~
+
+The core numbers the samples it receives with a 48-bit sample time that
+starts at 0 after a core reset. The samples form blocks of 1,024. Block *b*
+holds sample times 1,024\ *b* to 1,024\ *b* + 1,023, and every per-block
+rule below (NCO updates, latch, channel start) refers to this numbering. One
+block lasts 25 us, or 10,240 core clocks.
+
+A sample that the core could not take is dropped at the front end, and the
+next sample that does arrive is marked with a gap. Dropped samples take no
+sample time. A block that contains a gap, or follows a front-end reset, is
+a gap block, and the next dump of every channel that processes it carries
+the ``GAP`` flag.
+
+Tracking channels
+-----------------
+
+A channel tracks one signal. It is started by TRK, changed by RECFG, stopped
+by STOP and measured by LATCH. Each channel has a state (idle, tracking,
+syncing), active settings, at most one pending shadow setting, a 16-bit
+generation and an 8-bit task number. Every record a channel produces carries
+the generation in force for it.
+
+The generation increments on TRK, on STOP and on every swap of shadow
+settings. The task number increments on TRK and STOP only. Loop updates and
+sync results are matched to the channel by task number, so a swap does not
+discard them. Both counters start at 0 after a core reset and wrap.
+
+Per-sample arithmetic
+~~~~~~~~~~~~~~~~~~~~~
+
+This section defines the correlator sums bit-exactly. Sample *k* of a
+channel has carrier phase φ\ :sub:`k` (32 bits, cycles × 2\ :sup:`32`), a
+32-bit carrier cycle count, a code chip index c\ :sub:`k` (0 to len - 1), a
+32-bit chip fraction f\ :sub:`k`, a mask index m\ :sub:`k` (0 to 32) and a
+secondary index s\ :sub:`k`.
+
+Carrier. The 64-bit value {cycle count, φ} is increased by the sign-extended
+carrier frequency word once per sample. The wipe-off table is indexed by
+i = φ\ :sub:`k`\ [31:27]::
+
+  cos_table = 16 15 14 12 10 8 5 2 -2 -5 -8 -10 -12 -14 -15 -16
+              -16 -15 -14 -12 -10 -8 -5 -2 2 5 8 10 12 14 15 16
+  sin_table = 2 5 8 10 12 14 15 16 16 15 14 12 10 8 5 2
+              -2 -5 -8 -10 -12 -14 -15 -16 -16 -15 -14 -12 -10 -8 -5 -2
+
+(round(16 cos(2π(i + 0.5)/32)) and the same for sin). With sample levels
+I and Q, the wiped sample is
+
+  wI = I · cos_table[i] + Q · sin_table[i]
+
+  wQ = Q · cos_table[i] - I · sin_table[i]
+
+Code. The code rate word is unsigned and below 2\ :sup:`31`. Once per sample
+f is increased by the rate. On a carry the chip index increments, the mask
+index increments modulo 33, and when the chip index reaches len it returns
+to 0. A sample whose chip index returned to 0 in this step is a code epoch.
+At a code epoch the mask index is 0 and the secondary index increments,
+returning to 0 at the secondary length. A code epoch at which the secondary
+index returns to 0 is a secondary epoch. The secondary index is meaningful
+only once the secondary code is wiped.
+
+Replica. A code bit *b* means the chip value 1 - 2\ *b*. The prompt replica
+bit of sample *k* is
+
+  r\ :sub:`k` = code[c\ :sub:`k`] xor sub\ :sub:`k` xor (wipe and (sec[s\ :sub:`k`] xor polarity))
+
+where code[] is the primary table starting at bit slot × 2,048 and sec[] the
+secondary table starting at bit sec_slot × 128. The subcarrier bit sub is 0
+for BPSK. For BOC(1,1) it is f\ :sub:`k`\ [31]. For the TMBOC pilot it is
+f\ :sub:`k`\ [31] when bit m\ :sub:`k` of ``BOC_MASK`` is 0 and bit 0 of
+(12 × f\ :sub:`k`\ [31:24]) >> 8 when it is 1. The replica bit is formed
+with the wipe setting in force at its own sample.
+
+Taps. The five taps very early, early, prompt, late and very late use
+r\ :sub:`k+d2`, r\ :sub:`k+d1`, r\ :sub:`k`, r\ :sub:`k-d1` and
+r\ :sub:`k-d2`, where d1 (early spacing) and d2 (very-early spacing) are
+whole samples, 0 ≤ d1 ≤ d2 ≤ 31. Each tap adds (1 - 2r) · wI to its I sum
+and (1 - 2r) · wQ to its Q sum. Sums are 32-bit two's complement.
+
+Replica at block edges. The replica of block *b* is generated with the NCO
+words of block *b*. The early and very-early taps of the last samples of a
+block need replica samples up to 31 samples into block *b* + 1. These are
+extrapolated with block *b*'s words and with the settings in force at the
+block's last sample. The late taps at the start of block *b* use the replica
+samples of block *b* - 1 as that block generated them. When a channel starts,
+the 31 replica samples before its first sample are taken as 0.
+
+Coherent intervals and dumps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A channel starts at the first sample of its start block with the code state
+computed by TRK, carrier phase 0 and cycle count 0. Samples before its first
+code epoch are not accumulated. From that epoch on, samples are summed in
+coherent intervals of ``tcoh`` code periods. The interval closes at the
+epoch that ends its last period. The dump holds the five complex sums of all
+samples from the epoch that opened the interval up to the sample before the
+closing epoch, and its sample time is the closing epoch's. The next interval
+opens at the same epoch.
+
+A dump carries the carrier frequency and code rate words in force at the
+last sample of its interval. The dump of a channel belongs to the block that
+contains its closing epoch.
+
+NCO updates
+~~~~~~~~~~~
+
+The loops compute new carrier and code words from every dump that is not
+truncated. An update computed from a dump of block *b* takes effect at the
+first sample of block *b* + 1 of that channel, exactly. Within a block the
+words never change. An update whose task number is no longer the channel's
+is dropped. After a TRK and until the first update, the channel runs at the
+words that TRK computed.
+
+Reconfiguration at an epoch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+RECFG writes the channel's shadow settings with an epoch condition, either
+the next code epoch or the next secondary epoch. The shadow applies at the
+first qualifying epoch sample of a block whose processing starts after the
+command was accepted by the channel. A second RECFG before the swap replaces
+the first, and its acknowledgment says so (``OK_REPLACED``). Every write of
+the shadow increments a 4-bit shadow version, and the swap record names the
+version applied.
+
+At the swap epoch the running interval closes. If the epoch ends its last
+period it is a normal dump, otherwise the dump carries the ``TRUNCATED``
+flag and the loops skip it. Either way it is the last record of the old
+generation. The new settings (spacings, tcoh, bandwidths) apply from the
+epoch sample on, the generation increments, and a new interval of the new
+``tcoh`` opens at that epoch. The carrier and code NCOs are not touched by a
+swap, so the carrier phase is continuous.
+
+A secondary-epoch condition is rejected (``NOT_WIPED``) until the channel's
+secondary code is wiped. While a channel syncs, RECFG may change spacings
+and bandwidths but not tcoh (``SYNC_TCOH``).
+
+Start and stop
+~~~~~~~~~~~~~~
+
+TRK with explicit parameters names the code phase (chip and fraction) that
+held at a reference sample time *S*\ :sub:`ref` and the carrier Doppler
+word. The channel uses
+
+* carrier frequency = descriptor IF word + Doppler word (mod 2\ :sup:`32`)
+* code rate = descriptor chip rate word + ((Doppler × carrier ratio) >>> 32),
+  with the Doppler word signed, the ratio unsigned and an arithmetic shift
+
+and starts at a block *B* that the channel manager chooses, which the
+acknowledgment reports. With Δ = (1,024\ *B* - *S*\ :sub:`ref`) mod
+2\ :sup:`32`, the code state at the start is
+
+  P = (chip\ :sub:`ref` · 2\ :sup:`32` + frac\ :sub:`ref`) + rate · Δ
+
+  chip = (P >> 32) mod len, frac = P[31:0], mask index = chip mod 33.
+
+TRK is rejected (``BAD_REF_TIME``) when Δ is 2\ :sup:`31` or more, which
+means *S*\ :sub:`ref` lies in the future or more than 52 s in the past. TRK on
+a running channel re-tasks it at block *B*. Until then the old task runs and
+its records keep the old generation. TRK and STOP cancel a pending RECFG.
+
+STOP returns the channel to idle before its next slot. No record of the
+channel follows the STOP acknowledgment except records already produced.
+
+Latch
+~~~~~
+
+LATCH names a channel mask. It captures, for every running channel in the
+mask, the state at the first sample of the next block whose processing has
+not started when the command is accepted: carrier phase and cycle count,
+code chip and fraction, secondary index, the NCO words, the period count of
+the running interval and the generation. All latched channels refer to the
+same sample. Latching does not disturb accumulation.
+
+Loops
+~~~~~
+
+The carrier loop is a third-order PLL with a second-order FLL assist and
+the code loop a second-order DLL aided by the carrier. Bandwidths are given
+in units of 0.125 Hz and the loop update interval T is the dump's
+``tcoh_samples`` / 40.92 MHz. The discriminators, gain derivation and filter
+arithmetic are given in the Loop arithmetic section. Bn · T above 0.5 is
+rejected (``BAD_BANDWIDTH``), which in integers is bw × tcoh_samples >
+163,680,000.
+
+Commands
+--------
+
+Firmware writes the argument words ``CMD_ARG0`` to ``CMD_ARG5`` and then the
+opcode into ``CMD_PUSH``. The push copies the opcode and all six argument
+words into a 16-entry queue in one step and assigns the next command ID
+(16 bits, 0 after a core reset). A push into a full queue gets ``SLVERR``,
+is discarded and sets ``STATUS.QUEUE_OVERFLOW``. Argument registers keep
+their values after a push.
+
+The dispatcher takes commands from the queue in order, checks them and sends
+them to the channel manager or the search. It never waits on a busy search.
+Every command produces exactly one acknowledgment record. A rejected command
+changes no state. Checks are made in the order listed, and the first that
+fails gives the status.
+
+Commands to one channel apply in the order pushed. Commands to the search
+and commands to channels have no order between them.
+
+Argument fields common to TRK, RECFG and SYNC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - ARG0
+     - 5:0
+     - channel
+   * - ARG1
+     - 20:16
+     - early spacing d1, samples
+   * - ARG1
+     - 28:24
+     - very-early spacing d2, samples
+   * - ARG5
+     - 7:0
+     - tcoh, code periods (1 to 255)
+   * - ARG5
+     - 15:8
+     - PLL bandwidth, 0.125 Hz units
+   * - ARG5
+     - 23:16
+     - FLL bandwidth, 0.125 Hz units (0 turns the FLL off)
+   * - ARG5
+     - 31:24
+     - DLL bandwidth, 0.125 Hz units
+
+TRK (0x03)
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - ARG0
+     - 10:8
+     - descriptor index
+   * - ARG0
+     - 11
+     - from_acq: take code, phase and Doppler from an ACQ result
+   * - ARG0
+     - 23:16
+     - code slot (explicit)
+   * - ARG1
+     - 13:0
+     - code length in chips (explicit)
+   * - ARG2
+     - 31:0
+     - explicit: code phase at S\ :sub:`ref`, chip in 31:18 and fraction in 17:0 (2\ :sup:`-18` chip); from_acq: tag in 15:0, peak in 17:16
+   * - ARG3
+     - 31:0
+     - Doppler word, signed, carrier cycles per sample × 2\ :sup:`32` (explicit)
+   * - ARG4
+     - 31:0
+     - S\ :sub:`ref` bits 31:0 (explicit)
+
+Checks: channel below ``NUM_CHANNELS`` (``BAD_CHANNEL``); descriptor
+samples per chip not 0 (``BAD_DESCRIPTOR``); from_acq tag in the result
+table (``TAG_NOT_FOUND``); code length 1 to 16,383, slot × 2,048 + length at
+most 524,288 and chip below length (``BAD_CODE``); d1 ≤ d2
+(``BAD_SPACING``); tcoh at least 1 and tcoh_samples = tcoh × len × samples
+per chip at most 4,092,000 (``BAD_TCOH``); each bandwidth × tcoh_samples at
+most 163,680,000 (``BAD_BANDWIDTH``); code rate between 1 and
+2\ :sup:`31` - 1 (``BAD_RATE``); Δ below 2\ :sup:`31` (``BAD_REF_TIME``).
+The channel's code configuration takes the modulation from the descriptor,
+with the secondary code not wiped.
+
+RECFG (0x05)
+~~~~~~~~~~~~
+
+ARG0 bit 8 selects the secondary-epoch condition. The shadow is the active
+settings with d1, d2, tcoh and the three bandwidths replaced. Checks:
+channel (``BAD_CHANNEL``), channel not idle (``BAD_STATE``), d1 ≤ d2
+(``BAD_SPACING``), tcoh (``BAD_TCOH``, with the channel's length and
+descriptor), bandwidths against the new tcoh (``BAD_BANDWIDTH``), syncing
+with a different tcoh (``SYNC_TCOH``), secondary-epoch condition without a
+wiped code (``NOT_WIPED``).
+
+STOP (0x06) and LATCH (0x07)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+STOP takes the channel in ARG0 and is rejected for a channel out of range
+(``BAD_CHANNEL``) or idle (``BAD_STATE``). LATCH takes a channel mask, bit
+*c* of {ARG1[15:0], ARG0} for channel *c*. Bits of idle channels and
+channels at or above ``NUM_CHANNELS`` are ignored, and a latch with no
+running channel in its mask is still acknowledged.
+
+ACQ (0x01), ABORT (0x02) and SYNC (0x04)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Word
+     - Bits
+     - Field
+   * - ACQ
+     - ARG0
+     - 15:0, 18:16, 27:20, 29:28, 31:30
+     - tag, descriptor, code slot, spc (0: 1, 1: 2, 2: 4), fold (0: 1, 1: 2, 2: 4)
+   * - ACQ
+     - ARG1
+     - 13:0, 23:16, 31:24
+     - code length, nnc, tcoh in code periods
+   * - ACQ
+     - ARG2, ARG3
+     - 31:0
+     - first bin Doppler word (signed), bin step word
+   * - ACQ
+     - ARG4
+     - 7:0, 8, 9, 10
+     - bins, sideband mode, reuse snapshot, code-phase window enable
+   * - ACQ
+     - ARG5
+     - 13:0, 29:16
+     - window start chip, window length
+   * - SYNC
+     - ARG1
+     - 9:0, 26:16, 30:28
+     - secondary slot, secondary length (2 to 1,800), K (1 to 7)
+   * - SYNC
+     - ARG5
+     - as common
+     - follow-on tcoh and bandwidths
+
+The search and secondary sync units are specified in their own sections of
+the architecture and are not part of this release of the block. Until they
+are, ACQ, ABORT and SYNC are acknowledged with ``UNSUPPORTED`` and change no
+state, and TRK with from_acq is rejected with ``TAG_NOT_FOUND`` because the
+result table is empty.
+
+An unknown opcode is acknowledged with ``BAD_OPCODE``.
+
+Records and the ring
+--------------------
+
+Every record is 64 bytes, written as one burst of eight 64-bit beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - record type
+   * - 0
+     - 15:8
+     - channel (0 for records of no channel)
+   * - 0
+     - 31:16
+     - generation
+   * - 0
+     - 63:32
+     - sequence number
+   * - 1
+     - 47:0
+     - sample time
+   * - 1
+     - 63:48
+     - flags: 0 first of generation, 1 truncated, 2 gap, 3 wiped, 4 first of task
+   * - 2 to 7
+     - 63:0
+     - payload
+
+Sequence numbers count every record accepted into the record FIFO, from 0
+after a core reset. Records of one source keep their order. Records of
+different sources (command acknowledgments, dumps, loop updates, swaps,
+latches) have no order between them. A dropped record takes no sequence
+number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Sample time
+     - Payload
+   * - ACK (0x01)
+     - sample time when acknowledged
+     - beat 2: cmd ID 15:0, opcode 23:16, status 31:24; beat 3: start block 37:0 (TRK)
+   * - DUMP (0x02)
+     - closing epoch
+     - beats 2 to 6: very early, early, prompt, late, very late, each I in 31:0 and Q in 63:32; beat 7: carrier word 31:0, code rate 63:32
+   * - UPDATE (0x03)
+     - epoch of the dump used
+     - beat 2: new carrier word 31:0, new code rate 63:32; beat 3: PLL discriminator 31:0, FLL discriminator 63:32; beat 4: DLL discriminator 31:0; beat 5: effective block 37:0
+   * - SWAP (0x04)
+     - swap epoch
+     - beat 2: shadow version 3:0, secondary-epoch condition 4
+   * - LATCH (0x05)
+     - latched sample
+     - beat 2: carrier phase 31:0, cycle count 63:32; beat 3: code fraction 31:0, chip 45:32, secondary index 58:48; beat 4: carrier word 31:0, code rate 63:32; beat 5: period count 7:0
+   * - OVERFLOW (0x06)
+     - when written
+     - beat 2: records dropped since the previous overflow record
+
+UPDATE records are written only when ``CTRL.UPDATE_RECORDS`` is set. The
+ACK of a command carries the channel and the generation after the command.
+The SWAP record and the first dump after it carry the new generation, with
+the first dump flagged first of generation.
+
+Ring
+~~~~
+
+Record *n* (counting from 0 after a core reset) is written to
+``RING_BASE`` + 64 × (*n* mod 2\ :sup:`RING_SIZE_LOG2`). The writer keeps up
+to four bursts outstanding with ID 0, and ``RING_DONE`` counts the records
+whose write responses have arrived, in order. Firmware reads ``RING_DONE``,
+reads the records and writes the count it has consumed to ``RING_READ``.
+``RING_DONE`` never passes a record whose data has not been acknowledged by
+the interconnect, so firmware never sees a slot before its data is in DRAM.
+
+The writer issues record *n* only while *n* - ``RING_READ`` is below the
+ring size. While the ring is full it waits, records collect in the 64-entry
+FIFO, and when that is also full new records are dropped and counted. When
+the next record after a drop is written, an OVERFLOW record with the count
+is written first.
+
+An error response (SLVERR or DECERR) stops the writer and clears
+``RING_CTRL.ENABLE``. Records whose writes were outstanding are counted as
+dropped, ``RING_DONE`` stays at the last record acknowledged in order, and
+``STATUS.WRITE_ERROR`` and ``IRQ_STATUS.WRITE_ERROR`` are set. When firmware
+sets ``RING_CTRL.ENABLE`` again the writer continues at slot ``RING_DONE``.
+``RING_BASE`` and ``RING_SIZE_LOG2`` are only written while the writer is
+disabled. Writes while it is enabled are ignored.
+
+Register map
+------------
+
+Registers are 32 bits at word-aligned byte addresses. An access to an
+address not in the table gets ``SLVERR`` and reads as 0. Reserved bits read
+as 0 and ignore writes. A read and a write in the same cycle are both
+served, the write first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x50505942
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+   * - 0x0008
+     - ``PARAMS``
+     - RO
+     - 7:0 ``NUM_CHANNELS``, 23:8 ``NUM_LANES``
+   * - 0x0010
+     - ``CTRL``
+     - RW
+     - 0 ``TWO_BIT``, 1 ``UPDATE_RECORDS``
+   * - 0x0014
+     - ``STATUS``
+     - RO, W1C
+     - 0 ``QUEUE_OVERFLOW`` (W1C), 1 ``WRITE_ERROR`` (W1C), 2 ``WRITER_RUNNING``, 3 ``SNAPSHOT_VALID``
+   * - 0x0018
+     - ``SAMPLE_TIME_LO``
+     - RO
+     - sample time 31:0 of the next sample; reading it captures the high part
+   * - 0x001C
+     - ``SAMPLE_TIME_HI``
+     - RO
+     - 15:0 captured sample time 47:32
+   * - 0x0020
+     - ``IRQ_STATUS``
+     - W1C
+     - 0 ``RING_WATERMARK``, 1 ``CMD_REJECTED``, 2 ``QUEUE_OVERFLOW``, 3 ``WRITE_ERROR``, 4 ``RECORD_DROP``, 5 ``ACQ_DONE``, 6 ``SYNC_DONE``
+   * - 0x0024
+     - ``IRQ_MASK``
+     - RW
+     - one enable per ``IRQ_STATUS`` bit
+   * - 0x0030 to 0x0044
+     - ``CMD_ARG0`` to ``CMD_ARG5``
+     - RW
+     - argument words
+   * - 0x0048
+     - ``CMD_PUSH``
+     - WO
+     - 7:0 opcode; reads as 0
+   * - 0x004C
+     - ``CMD_STATUS``
+     - RO
+     - 4:0 queue level, 31:16 ID of the last accepted push
+   * - 0x0060
+     - ``RING_BASE_LO``
+     - RW
+     - 31:6 ring base 31:6
+   * - 0x0064
+     - ``RING_BASE_HI``
+     - RW
+     - 7:0 ring base 39:32
+   * - 0x0068
+     - ``RING_SIZE_LOG2``
+     - RW
+     - 4:0, 4 to 20 (other values are taken as the nearest)
+   * - 0x006C
+     - ``RING_DONE``
+     - RO
+     - records written and acknowledged
+   * - 0x0070
+     - ``RING_READ``
+     - RW
+     - records consumed by firmware
+   * - 0x0074
+     - ``RING_WATERMARK``
+     - RW
+     - 0 disables; otherwise ``RING_WATERMARK`` is raised when ``RING_DONE`` - ``RING_READ`` reaches it
+   * - 0x0078
+     - ``DROP_COUNT``
+     - RO
+     - records dropped since reset
+   * - 0x007C
+     - ``RING_CTRL``
+     - RW
+     - 0 ``ENABLE``
+   * - 0x0080
+     - ``SNAP_THRESHOLD``
+     - RW
+     - 15:0 snapshot requantization threshold
+   * - 0x0090
+     - ``CODE_ADDR``
+     - RW
+     - 12:0 word address, 16 secondary table; increments after each ``CODE_DATA_HI`` write
+   * - 0x0094
+     - ``CODE_DATA_LO``
+     - RW
+     - chips 31:0 of the word (chip *n* of a word is bit *n*)
+   * - 0x0098
+     - ``CODE_DATA_HI``
+     - WO
+     - chips 63:32; the write commits the 64-bit word, and its response waits until the table has taken it
+   * - 0x00A0
+     - ``BOC_MASK_LO``
+     - RW
+     - mask bits 31:0 (bit *m* for mask index *m*)
+   * - 0x00A4
+     - ``BOC_MASK_HI``
+     - RW
+     - 0 mask bit 32
+   * - 0x0100 + 32\ *n*
+     - ``DESC_CFG[n]``
+     - RW
+     - 5:0 input samples per chip, 9:8 modulation (0 BPSK, 1 BOC(1,1), 2 TMBOC), 12 pilot
+   * - 0x0104 + 32\ *n*
+     - ``DESC_CHIP_RATE[n]``
+     - RW
+     - nominal code rate word, chips per sample × 2\ :sup:`32`
+   * - 0x0108 + 32\ *n*
+     - ``DESC_IF[n]``
+     - RW
+     - IF word, cycles per sample × 2\ :sup:`32`
+   * - 0x010C + 32\ *n*
+     - ``DESC_RATIO[n]``
+     - RW
+     - chip rate over carrier frequency, unsigned × 2\ :sup:`32`
+   * - 0x0110 + 32\ *n*
+     - ``DESC_SUBCARRIER[n]``
+     - RW
+     - subcarrier word for sideband search
+
+Descriptor *n* is 0 to 7. Words 0x0114 to 0x011C + 32\ *n* are reserved
+(read 0, no error). Primary code bit *j* of slot *s* is chip *j* mod 64 of
+word *s* × 32 + *j* / 64. Secondary bit *j* of slot *s* is bit *j* mod 64 of
+secondary word *s* × 2 + *j* / 64.
+
+``IRQ_STATUS`` bits are set by events and cleared by writing 1. An event in
+the same cycle as the clearing write leaves the bit set.
+
+Snapshot writer
+---------------
+
+The snapshot writer turns input samples into 2-bit snapshot samples for the
+search. A capture starts at the first sample of the first block that begins
+after the request, and that sample time is S0. The writer removes the IF
+with its own carrier NCO (phase 0 at S0, increased by the IF word per
+sample, table and wipe as for tracking), sums D wiped samples, and codes
+each sum as a 2-bit sign-magnitude value: the sign is set for a negative
+sum and the magnitude when the absolute sum is at least the threshold.
+Sixteen snapshot samples fill a 64-bit word, sample *j* in bits 4\ *j* + 3
+to 4\ *j* with I sign, I magnitude, Q sign, Q magnitude from bit 4\ *j* + 1,
+4\ *j*, 4\ *j* + 3, 4\ *j* + 2. The last word of a capture is filled with
+zero codes. A front-end reset or a sample gap during a capture ends it with
+an abort.
+
+Resets
+------
+
+Both resets are asserted asynchronously and released synchronously.
+
+Front-end reset alone. The front-end side of the sample FIFO is cleared and
+samples are ignored while ``fe_rst_n`` is low. The core discards its partial
+block and reuses that block's number and sample times for the next complete
+block, which is a gap block, so every running channel's next dump carries
+``GAP``. A running capture is aborted. Registers, queues, channels and the
+ring are not affected.
+
+Core reset alone. Every channel returns to idle, every queue and the record
+FIFO are emptied, registers take their reset values, the sample time
+restarts at 0 at the first block after the reset and command IDs and
+sequence numbers restart at 0. The front end sees a full FIFO and drops
+samples while the core is in reset. No AXI channel is ready and no AXI
+master request is valid while ``core_rst_n`` is low, and no burst or
+response is left half done because ``core_rst_n`` is ARESETn of both ports.
+The first access in the cycle after ``core_rst_n`` rises is served normally.
+
+Loop arithmetic
+---------------
+
+The exact loop arithmetic is defined in this section.

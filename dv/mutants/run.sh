@@ -1,0 +1,55 @@
+#!/usr/bin/env bash
+# Applies each mutant of the table to a copy of rtl/ and runs its test against the copy.
+set -uo pipefail
+table=$1
+work=${BUILD:-build}/mutants
+mkdir -p "$work"
+killed=0 survived=0 broken=0 waived=0 total=0
+
+while IFS=$'\t' read -r id unit file line class old new test waiver; do
+  [[ -z ${id:-} || $id == \#* || $id == id ]] && continue
+  total=$((total + 1))
+  copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl "$copy/rtl"
+  target=$copy/$file
+  if [[ $(sed -n "${line}p" "$target") != "$old" ]]; then
+    echo "$id BROKEN: line $file:$line no longer holds the drawn text"
+    broken=$((broken + 1))
+    continue
+  fi
+  OLD="$old" NEW="$new" LINE="$line" python3 - "$target" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split("\n")
+index = int(os.environ["LINE"]) - 1
+assert lines[index] == os.environ["OLD"]
+lines[index] = os.environ["NEW"]
+open(path, "w").write("\n".join(lines))
+PY
+  if ! make --no-print-directory RTL="$copy/rtl" BUILD="$copy/build" "$test-build" >"$copy/build.log" 2>&1; then
+    echo "$id BROKEN: the mutant does not build (not a kill)"
+    broken=$((broken + 1))
+    continue
+  fi
+  timeout "${MUTANT_TIMEOUT:-900}" make --no-print-directory RTL="$copy/rtl" BUILD="$copy/build" "$test" >"$copy/test.log" 2>&1
+  status=$?
+  if [[ $status -eq 124 ]]; then
+    echo "$id TIMEOUT: wall-clock limit reached (not a kill)"
+    survived=$((survived + 1))
+  elif [[ $status -ne 0 ]] || ! grep -Eq '^[A-Za-z]*:? *[1-9][0-9]* passed, 0 failed' "$copy/test.log" ||
+    grep -Eq 'passed, [1-9][0-9]* failed|^%Error' "$copy/test.log"; then
+    echo "$id KILLED by $test"
+    killed=$((killed + 1))
+  elif [[ -n ${waiver:-} ]]; then
+    echo "$id SURVIVED, waived: $waiver"
+    waived=$((waived + 1))
+  else
+    echo "$id SURVIVED $test ($file:$line)"
+    survived=$((survived + 1))
+  fi
+done <"$table"
+
+echo "mutants: $total drawn, $killed killed, $survived survived, $waived waived, $broken broken"
+[[ $total -gt 0 && $survived -eq 0 && $broken -eq 0 ]]

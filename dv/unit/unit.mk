@@ -1,0 +1,21 @@
+# Unit tests; every test T has a T-build target and the run target T
+UNIT_VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
+	-O2 -j $(JOBS) --build-jobs $(JOBS) --timescale 1ps/1ps
+RUN_FLAGS := +verilator+rand+reset+2
+
+# Verilates one unit testbench: $(1) name, $(2) top module, $(3) sources
+define unit_build
+	@mkdir -p $(BUILD)/unit/$(1)
+	@$(VERILATOR) $(UNIT_VFLAGS) --top-module $(2) -Mdir $(BUILD)/unit/$(1) $(3) \
+	  >$(BUILD)/unit/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/unit/$(1)/build.log; false; }
+endef
+
+COMMON_F := -F $(RTL)/common/common.f
+
+# Ingress
+test-ingress-build:
+	$(call unit_build,ingress,ppy_ingress_tb,--no-sched-zero-delay $(COMMON_F) -F $(RTL)/ingress/ingress.f -F $(RTL)/ingress/ingress_checkers.f dv/unit/ingress/ppy_ingress_tb.sv)
+
+test-ingress: test-ingress-build
+	$(BUILD)/unit/ingress/Vppy_ingress_tb $(RUN_FLAGS) +verilator+seed+1
+	$(BUILD)/unit/ingress/Vppy_ingress_tb $(RUN_FLAGS) +verilator+seed+5

@@ -1,0 +1,27 @@
+// Integrated clock gate, latch based in simulation and the ASAP7 ICG cell in synthesis
+module ppy_clock_gate (
+    input  logic clk,
+    input  logic enable,
+    input  logic test_enable,
+    output logic gated_clk
+);
+
+`ifdef SYNTHESIS
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (clk),
+      .ENA (enable),
+      .SE  (test_enable),
+      .GCLK(gated_clk)
+  );
+`else
+  logic enable_latched;
+
+  // Transparent while the clock is low, so the enable cannot glitch the high phase
+  always_latch begin
+    if (!clk) enable_latched = enable || test_enable;
+  end
+
+  assign gated_clk = clk && enable_latched;
+`endif
+
+endmodule
