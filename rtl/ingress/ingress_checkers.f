@@ -1,0 +1,2 @@
+ppy_ingress_fifo_checker.sv
+ppy_ingress_checker.sv

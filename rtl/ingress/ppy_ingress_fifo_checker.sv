@@ -1,0 +1,84 @@
+// Assertions on the sample FIFO pointers, bound into ppy_ingress_fifo
+
+// The assertions use the resets in disable iff, which Verilator counts as a
+// synchronous use of an asynchronous reset net
+/* verilator lint_off SYNCASYNCNET */
+module ppy_ingress_fifo_checker
+  import ppy_ingress_pkg::*;
+(
+    input logic                  fe_clk,
+    input logic                  core_clk,
+    input logic                  write_rst_n,
+    input logic                  read_rst_n,
+    input logic                  write_en,
+    input logic                  full,
+    input logic                  read_en,
+    input logic                  empty,
+    input logic [FIFO_PTR_W-1:0] write_bin,
+    input logic [FIFO_PTR_W-1:0] write_gray,
+    input logic [FIFO_PTR_W-1:0] read_gray,
+    input logic [FIFO_PTR_W-1:0] read_gray_fe,
+    input logic [FIFO_PTR_W-1:0] write_gray_core
+);
+
+  function automatic logic [FIFO_PTR_W-1:0] gray_to_bin(logic [FIFO_PTR_W-1:0] gray);
+    logic [FIFO_PTR_W-1:0] bin;
+    bin[FIFO_PTR_W-1] = gray[FIFO_PTR_W-1];
+    for (int bit_index = FIFO_PTR_W - 2; bit_index >= 0; bit_index--) begin
+      bin[bit_index] = bin[bit_index+1] ^ gray[bit_index];
+    end
+    return bin;
+  endfunction
+
+  // Write side
+  fifo_no_write_when_full :
+  assert property (@(posedge fe_clk) disable iff (!write_rst_n) write_en |-> !full);
+
+  fifo_occupancy_in_range :
+  assert property (@(posedge fe_clk) disable iff (!write_rst_n) FIFO_PTR_W'(write_bin - gray_to_bin(
+      read_gray_fe
+  )) <= FIFO_PTR_W'(FIFO_DEPTH));
+
+  fifo_write_gray_one_bit :
+  assert property (@(posedge fe_clk) disable iff (!write_rst_n) $countones(
+      write_gray ^ $past(write_gray)
+  ) <= 1);
+
+  fifo_read_gray_fe_one_bit :
+  assert property (@(posedge fe_clk) disable iff (!write_rst_n) $countones(
+      read_gray_fe ^ $past(read_gray_fe)
+  ) <= 1);
+
+  // Read side
+  fifo_no_read_when_empty :
+  assert property (@(posedge core_clk) disable iff (!read_rst_n) read_en |-> !empty);
+
+  fifo_read_gray_one_bit :
+  assert property (@(posedge core_clk) disable iff (!read_rst_n) $countones(
+      read_gray ^ $past(read_gray)
+  ) <= 1);
+
+  fifo_write_gray_core_one_bit :
+  assert property (@(posedge core_clk) disable iff (!read_rst_n) $countones(
+      write_gray_core ^ $past(write_gray_core)
+  ) <= 1);
+
+endmodule
+
+bind ppy_ingress_fifo ppy_ingress_fifo_checker u_fifo_checker (
+    .fe_clk         (fe_clk),
+    .core_clk       (core_clk),
+    .write_rst_n    (write_rst_n),
+    .read_rst_n     (read_rst_n),
+    .write_en       (write_en),
+    .full           (full),
+    .read_en        (read_en),
+    .empty          (empty),
+    .write_bin      (write_bin),
+    .write_gray     (write_gray),
+    .read_gray      (read_gray),
+    .read_gray_fe   (read_gray_fe),
+    .write_gray_core(write_gray_core)
+);
+
+/* verilator lint_on SYNCASYNCNET */
