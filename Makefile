@@ -47,6 +47,7 @@ test:
 	@bash dv/run_suite.sh dv/tests/cases/suite.txt
 
 include dv/unit/unit.mk
+-include dv/model/model.mk
 -include dv/tb/tb.mk
 
 # Deliberate test bugs

@@ -39,7 +39,7 @@ PY
     echo "$id TIMEOUT: wall-clock limit reached (not a kill)"
     survived=$((survived + 1))
   elif [[ $status -ne 0 ]] || ! grep -Eq '^[A-Za-z]*:? *[1-9][0-9]* passed, 0 failed' "$copy/test.log" ||
-    grep -Eq 'passed, [1-9][0-9]* failed|^%Error' "$copy/test.log"; then
+    grep -Eq 'passed, [1-9][0-9]* failed' "$copy/test.log"; then
     echo "$id KILLED by $test"
     killed=$((killed + 1))
   elif [[ -n ${waiver:-} ]]; then

@@ -1,0 +1,2386 @@
+// Transaction-level model and record scoreboard of the tracking engine
+package ppy_model_pkg;
+  import ppy_pkg::*;
+
+  localparam int BLOCK = SAMPLES_PER_BLOCK;
+  localparam int HISTORY = MAX_SPACING;
+  localparam int REPLICA_SAMPLES = BLOCK + 2 * HISTORY;
+  localparam int MAX_PRINTED_ERRORS = 200;
+  localparam longint unsigned GEN_MASK = 64'hFFFF;
+
+  // Sample times seen by the testbench and by the core can differ by the
+  // FIFO and pipeline latency, so every timing window is widened by this.
+  localparam longint unsigned TIME_SLACK = 64;
+
+  // Register addresses
+  localparam int unsigned ADDR_CTRL = 'h0010;
+  localparam int unsigned ADDR_IRQ_MASK = 'h0024;
+  localparam int unsigned ADDR_CMD_ARG0 = 'h0030;
+  localparam int unsigned ADDR_RING_BASE_LO = 'h0060;
+  localparam int unsigned ADDR_RING_BASE_HI = 'h0064;
+  localparam int unsigned ADDR_RING_SIZE_LOG2 = 'h0068;
+  localparam int unsigned ADDR_RING_READ = 'h0070;
+  localparam int unsigned ADDR_RING_WATERMARK = 'h0074;
+  localparam int unsigned ADDR_RING_CTRL = 'h007C;
+  localparam int unsigned ADDR_SNAP_THRESHOLD = 'h0080;
+  localparam int unsigned ADDR_CODE_ADDR = 'h0090;
+  localparam int unsigned ADDR_CODE_DATA_LO = 'h0094;
+  localparam int unsigned ADDR_CODE_DATA_HI = 'h0098;
+  localparam int unsigned ADDR_BOC_MASK_LO = 'h00A0;
+  localparam int unsigned ADDR_BOC_MASK_HI = 'h00A4;
+  localparam int unsigned ADDR_DESC_BASE = 'h0100;
+  localparam int unsigned DESC_STRIDE = 32;
+
+  // Limits from the command checks
+  localparam longint unsigned MAX_BW_PRODUCT = 163680000;
+  localparam longint unsigned PRIMARY_BITS = 524288;
+
+  typedef struct packed {
+    bit [4:0]  d1;
+    bit [4:0]  d2;
+    bit [7:0]  tcoh;
+    bit [7:0]  pll_bw;
+    bit [7:0]  fll_bw;
+    bit [7:0]  dll_bw;
+    bit [22:0] tcoh_samples;
+  } loop_settings_t;
+
+  // A dump that the loops turn into an update for the next block
+  typedef struct packed {
+    bit [47:0] epoch;
+    bit [15:0] generation;
+    bit [37:0] effective_block;
+    loop_settings_t settings;
+    bit [7:0] task_id;
+    bit [511:0] record;
+  } due_update_t;
+
+  // Record field access, beat n is bits 64n+63:64n
+  function automatic longint unsigned field(bit [511:0] rec, int lo, int width);
+    bit [511:0] shifted = rec >> lo;
+    if (width >= 64) return shifted[63:0];
+    return shifted[63:0] & ((64'd1 << width) - 1);
+  endfunction
+
+  function automatic bit [511:0] put_field(bit [511:0] rec, int lo, int width,
+                                           longint unsigned value);
+    bit [511:0] mask = ((width >= 64) ? {448'd0, 64'hFFFF_FFFF_FFFF_FFFF} :
+                        {448'd0, (64'd1 << width) - 1}) << lo;
+    bit [511:0] data = {448'd0, value} << lo;
+    return (rec & ~mask) | (data & mask);
+  endfunction
+
+  function automatic bit [511:0] make_header(int unsigned rtype, int unsigned channel,
+                                             int unsigned generation, longint unsigned sample_time,
+                                             int unsigned flags);
+    bit [511:0] rec = '0;
+    rec = put_field(rec, 0, 8, rtype);
+    rec = put_field(rec, 8, 8, channel);
+    rec = put_field(rec, 16, 16, generation);
+    rec = put_field(rec, 64, 48, sample_time);
+    rec = put_field(rec, 112, 16, flags);
+    return rec;
+  endfunction
+
+  function automatic string type_name(int unsigned rtype);
+    case (rtype)
+      REC_ACK: return "ACK";
+      REC_DUMP: return "DUMP";
+      REC_UPDATE: return "UPDATE";
+      REC_SWAP: return "SWAP";
+      REC_LATCH: return "LATCH";
+      REC_OVERFLOW: return "OVERFLOW";
+      REC_ACQ: return "ACQ";
+      REC_SYNC: return "SYNC";
+      default: return $sformatf("type 0x%02x", rtype);
+    endcase
+  endfunction
+
+  function automatic string record_name(bit [511:0] rec);
+    return $sformatf(
+        "%s ch %0d gen %0d seq %0d t %0d",
+        type_name(
+            field(rec, 0, 8)
+        ),
+        field(
+            rec, 8, 8
+        ),
+        field(
+            rec, 16, 16
+        ),
+        field(
+            rec, 32, 32
+        ),
+        field(
+            rec, 64, 48
+        )
+    );
+  endfunction
+
+  // Generation a is not older than b (16-bit wrap)
+  function automatic bit gen_not_before(longint unsigned a, longint unsigned b);
+    return ((a - b) & GEN_MASK) < 64'h8000;
+  endfunction
+
+  // First block that a command pushed at t_push can affect, since a block
+  // whose slot ended before the push cannot see it
+  function automatic longint unsigned first_block(longint unsigned t_push);
+    if (t_push <= TIME_SLACK + 2 * BLOCK) return 0;
+    return (t_push - TIME_SLACK + BLOCK - 1) / BLOCK - 2;
+  endfunction
+
+  // First block whose processing surely starts after an acknowledgment at t_ack
+  function automatic longint unsigned must_block(longint unsigned t_ack);
+    return (t_ack + TIME_SLACK) / BLOCK;
+  endfunction
+
+  // Samples, code tables, shared tables and error accounting
+  class ppy_model_store;
+    int num_channels;
+    byte unsigned codes[];
+    longint unsigned num_samples;
+    bit gap_blocks[longint unsigned];
+    bit [63:0] primary[PRIMARY_WORDS];
+    bit [63:0] secondary[SECONDARY_WORDS];
+    int wipe_table[32*256];
+    int cos_table[32];
+    int sin_table[32];
+    int unsigned errors;
+    int unsigned dropped_allowance;
+    bit final_phase;
+    bit verbose;
+
+    function new(int channel_count);
+      int cos_values[32] = '{
+          16,
+          15,
+          14,
+          12,
+          10,
+          8,
+          5,
+          2,
+          -2,
+          -5,
+          -8,
+          -10,
+          -12,
+          -14,
+          -15,
+          -16,
+          -16,
+          -15,
+          -14,
+          -12,
+          -10,
+          -8,
+          -5,
+          -2,
+          2,
+          5,
+          8,
+          10,
+          12,
+          14,
+          15,
+          16
+      };
+      int sin_values[32] = '{
+          2,
+          5,
+          8,
+          10,
+          12,
+          14,
+          15,
+          16,
+          16,
+          15,
+          14,
+          12,
+          10,
+          8,
+          5,
+          2,
+          -2,
+          -5,
+          -8,
+          -10,
+          -12,
+          -14,
+          -15,
+          -16,
+          -16,
+          -15,
+          -14,
+          -12,
+          -10,
+          -8,
+          -5,
+          -2
+      };
+      num_channels = channel_count;
+      foreach (cos_values[i]) begin
+        cos_table[i] = cos_values[i];
+        sin_table[i] = sin_values[i];
+      end
+
+      // wiped pair per table index and sample code, I in 15:0 and Q in 31:16
+      for (int index = 0; index < 32; index++) begin
+        for (int code = 0; code < 256; code++) begin
+          int level_i = level(code[7:4]);
+          int level_q = level(code[3:0]);
+          int wiped_i = level_i * cos_table[index] + level_q * sin_table[index];
+          int wiped_q = level_q * cos_table[index] - level_i * sin_table[index];
+          wipe_table[index*256+code] = {wiped_q[15:0], wiped_i[15:0]};
+        end
+      end
+      reset_samples();
+      foreach (primary[i]) primary[i] = '0;
+      foreach (secondary[i]) secondary[i] = '0;
+    endfunction
+
+    static function int level(bit [3:0] code);
+      int magnitude = 2 * int'(code[2:0]) + 1;
+      return code[3] ? -magnitude : magnitude;
+    endfunction
+
+    function void reset_samples();
+      codes = new[1 << 16];
+      num_samples = 0;
+      gap_blocks.delete();
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      if (errors <= MAX_PRINTED_ERRORS) $display("%%Error: ppy_model: %s", message);
+      else if (errors == MAX_PRINTED_ERRORS + 1)
+        $display("%%Error: ppy_model: further errors are counted but not printed");
+    endfunction
+
+    function void note(string message);
+      if (verbose) $display("ppy_model: %s", message);
+    endfunction
+
+    function void push(longint unsigned sample_time, bit [3:0] i_code, bit [3:0] q_code, bit gap,
+                       bit two_bit);
+      bit [7:0] code;
+      if (sample_time < num_samples) begin
+        // a front-end reset reuses the numbers of a discarded partial block
+        if (sample_time % BLOCK != 0)
+          fail($sformatf("sample time %0d restarts inside a block", sample_time));
+        num_samples = sample_time;
+        gap_blocks[sample_time/BLOCK] = 1'b1;
+      end else if (sample_time > num_samples) begin
+        fail($sformatf("sample time %0d pushed, %0d expected", sample_time, num_samples));
+        while (num_samples < sample_time) append(8'h00);
+      end
+      if (two_bit) code = {i_code[1], 2'b00, i_code[0], q_code[1], 2'b00, q_code[0]};
+      else code = {i_code, q_code};
+      if (gap) gap_blocks[sample_time/BLOCK] = 1'b1;
+      append(code);
+    endfunction
+
+    function void append(bit [7:0] code);
+      if (num_samples >= codes.size()) codes = new[2 * codes.size()] (codes);
+      codes[num_samples] = code;
+      num_samples++;
+    endfunction
+
+    function bit gap_block(longint unsigned block);
+      return gap_blocks.exists(block);
+    endfunction
+
+    function bit primary_bit(int unsigned slot, int unsigned chip);
+      int unsigned index = slot * PRIMARY_SLOT_CHIPS + chip;
+      return primary[(index>>6)%PRIMARY_WORDS][index&63];
+    endfunction
+
+    function bit secondary_bit(int unsigned slot, int unsigned index);
+      int unsigned bit_index = slot * SECONDARY_SLOT_BITS + index;
+      return secondary[(bit_index>>6)%SECONDARY_WORDS][bit_index&63];
+    endfunction
+
+    // Records from a block that may still be in processing when the test
+    // ended are not required
+    function bit required(longint unsigned block);
+      return !final_phase || BLOCK * (block + 2) <= num_samples;
+    endfunction
+
+    // Compares two records field by field and reports the first difference
+    function bit compare(bit [511:0] expected, bit [511:0] seen, string fields[$], int lows[$],
+                         int widths[$]);
+      foreach (fields[n]) begin
+        longint unsigned e = field(expected, lows[n], widths[n]);
+        longint unsigned s = field(seen, lows[n], widths[n]);
+        if (e != s) begin
+          fail($sformatf("%s: %s expected 0x%0h seen 0x%0h", record_name(seen), fields[n], e, s));
+          if (verbose) begin
+            foreach (fields[m])
+            $display(
+                "ppy_model:   %-26s expected 0x%0h seen 0x%0h",
+                fields[m],
+                field(
+                    expected, lows[m], widths[m]
+                ),
+                field(
+                    seen, lows[m], widths[m]
+                )
+            );
+          end
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+  endclass
+
+  // One pushed command and its acknowledgment
+  class ppy_model_cmd;
+    int unsigned id;
+    int unsigned opcode;
+    int unsigned args[NUM_ARGS];
+    longint unsigned push_time;
+    int unsigned desc_cfg;
+    int unsigned desc_chip_rate;
+    int unsigned desc_if;
+    int unsigned desc_ratio;
+    bit [BOC_MASK_W-1:0] boc_mask;
+    bit update_records;
+
+    bit acked;
+    int unsigned status;
+    longint unsigned ack_time;
+    int unsigned ack_gen;
+    longint unsigned start_block;
+
+    bit latch_time_known;
+    longint unsigned latch_time;
+
+    function bit accepted();
+      return acked && (status == ACK_OK || status == ACK_OK_REPLACED);
+    endfunction
+
+    function int unsigned channel();
+      return args[0][5:0];
+    endfunction
+
+    function bit latch_includes(int unsigned target);
+      bit [63:0] mask = {args[1][15:0], args[0]};
+      return target < 48 ? mask[target] : 1'b0;
+    endfunction
+  endclass
+
+  // Loop filter state of one channel
+  class ppy_model_loop_state;
+    longint f;
+    longint r;
+    longint c;
+    int unsigned w_prev;
+    longint h_i;
+    longint h_q;
+    bit h_valid;
+    int unsigned task_id;
+    bit valid;
+
+    function ppy_model_loop_state copy();
+      ppy_model_loop_state other = new();
+      other.f = f;
+      other.r = r;
+      other.c = c;
+      other.w_prev = w_prev;
+      other.h_i = h_i;
+      other.h_q = h_q;
+      other.h_valid = h_valid;
+      other.task_id = task_id;
+      other.valid = valid;
+      return other;
+    endfunction
+  endclass
+
+  // Discriminators, gains and filters of the Loop arithmetic section
+  class ppy_model_loops;
+    localparam int GAIN_ROWS = 257;
+    localparam int GAIN_P1 = 0;
+    localparam int GAIN_P2 = 1;
+    localparam int GAIN_P3 = 2;
+    localparam int GAIN_S1 = 3;
+    localparam int GAIN_S2 = 4;
+
+    ppy_model_store store;
+    int unsigned gain_mantissa[5][GAIN_ROWS];
+    int gain_exponent[5][GAIN_ROWS];
+    bit loaded;
+    string table_path;
+    longint angle_table[16];
+
+    function new(ppy_model_store shared);
+      longint angles[16] = '{
+          131072,
+          77376,
+          40884,
+          20753,
+          10417,
+          5213,
+          2607,
+          1304,
+          652,
+          326,
+          163,
+          81,
+          41,
+          20,
+          10,
+          5
+      };
+      store = shared;
+      angle_table = angles;
+      if (!$value$plusargs("ppy_gain_table=%s", table_path))
+        table_path = "dv/unit/loops/loop_gain_table.csv";
+      load_table();
+    endfunction
+
+    // The gain table is the one the specification includes
+    function void load_table();
+      int fd;
+      string line;
+      int rows = 0;
+      loaded = 1'b0;
+      fd = $fopen(table_path, "r");
+      if (fd == 0) begin
+        store.fail($sformatf("gain table %s cannot be read, loop checks fail", table_path));
+        return;
+      end
+      void'($fgets(line, fd));
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        int row;
+        int unsigned m[5];
+        int e[5];
+        if ($sscanf(
+                line,
+                "%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d",
+                row,
+                m[0],
+                e[0],
+                m[1],
+                e[1],
+                m[2],
+                e[2],
+                m[3],
+                e[3],
+                m[4],
+                e[4]
+            ) != 11 || row < 0 || row >= GAIN_ROWS) begin
+          store.fail($sformatf("gain table %s: line not understood: %s", table_path, line));
+          $fclose(fd);
+          return;
+        end
+        for (int n = 0; n < 5; n++) begin
+          gain_mantissa[n][row] = m[n];
+          gain_exponent[n][row] = e[n];
+        end
+        rows++;
+      end
+      $fclose(fd);
+      if (rows != GAIN_ROWS) begin
+        store.fail($sformatf("gain table %s has %0d rows, %0d expected", table_path, rows, GAIN_ROWS
+                   ));
+        return;
+      end
+      loaded = 1'b1;
+    endfunction
+
+    function bit defined();
+      return loaded;
+    endfunction
+
+    static function int bitlen(longint unsigned v);
+      int n = 0;
+      while (v != 0) begin
+        v >>= 1;
+        n++;
+      end
+      return n;
+    endfunction
+
+    static function longint wrap_signed(longint v, int width);
+      longint unsigned mask = (64'd1 << width) - 1;
+      longint unsigned bits = longint'(v) & mask;
+      if (bits[width-1]) return longint'(bits | ~mask);
+      return longint'(bits);
+    endfunction
+
+    static function longint magnitude(longint v);
+      return v < 0 ? -v : v;
+    endfunction
+
+    static function void normalize(ref longint values[$]);
+      longint largest = 0;
+      int shift;
+      foreach (values[n]) if (magnitude(values[n]) > largest) largest = magnitude(values[n]);
+      shift = bitlen(largest) - 15;
+      foreach (values[n]) values[n] = shift > 0 ? values[n] >>> shift : values[n] <<< -shift;
+    endfunction
+
+    function void vectoring(longint a, longint b, bit four_quadrant, output longint angle,
+                            output longint mag);
+      longint x = 4 * a;
+      longint y = 4 * b;
+      longint z = 0;
+      longint unsigned bits;
+      if (x < 0) begin
+        x = -x;
+        y = -y;
+        z = four_quadrant ? (64'sd1 <<< 19) : 0;
+      end
+      for (int i = 0; i < 16; i++) begin
+        longint x_shifted = x >>> i;
+        longint y_shifted = y >>> i;
+        if (y >= 0) begin
+          x = x + y_shifted;
+          y = y - x_shifted;
+          z = z + angle_table[i];
+        end else begin
+          x = x - y_shifted;
+          y = y + x_shifted;
+          z = z - angle_table[i];
+        end
+        x = wrap_signed(x, 20);
+        y = wrap_signed(y, 20);
+      end
+      bits  = longint'(z + 8) & 64'hF_FFFF;
+      angle = wrap_signed(longint'(bits >> 4), 16);
+      mag   = x & 64'h7_FFFF;
+    endfunction
+
+    static function longint divide(longint early_mag, longint late_mag);
+      longint sum = early_mag + late_mag;
+      longint difference = early_mag - late_mag;
+      longint x;
+      longint y;
+      longint z = 0;
+      longint quotient;
+      if (sum == 0) return 0;
+      x = sum >> 1;
+      y = difference >>> 1;
+      for (int i = 0; i < 16; i++) begin
+        if (y >= 0) begin
+          y -= x >> i;
+          z += 64'sd1 <<< (18 - i);
+        end else begin
+          y += x >> i;
+          z -= 64'sd1 <<< (18 - i);
+        end
+      end
+      quotient = (z + 4) >>> 3;
+      if (quotient > 32767) quotient = 32767;
+      if (quotient < -32768) quotient = -32768;
+      return quotient;
+    endfunction
+
+    // Pseudo-floating gains (m, e) with value m * 2^e
+    static function void norm(longint unsigned v, output longint unsigned m, output int e);
+      int n = bitlen(v);
+      if (v == 0) begin
+        m = 0;
+        e = 0;
+        return;
+      end
+      m = n >= 16 ? v >> (n - 16) : v << (16 - n);
+      e = n - 16;
+    endfunction
+
+    static function void multiply(longint unsigned ma, int ea, longint unsigned mb, int eb,
+                                  output longint unsigned m, output int e);
+      longint unsigned p = ma * mb;
+      if (p >= 64'h8000_0000) begin
+        m = p >> 16;
+        e = ea + eb + 16;
+      end else begin
+        m = (p >> 15) & 64'hFFFF;
+        e = ea + eb + 15;
+      end
+    endfunction
+
+    // Gain times discriminator in state units
+    static function longint apply(longint d, longint unsigned m, int e);
+      longint product = d * longint'(m);
+      int k = e + 48;
+      if (k >= 64) return 0;
+      if (k >= 0) return product <<< k;
+      if (-k >= 64) return product < 0 ? -1 : 0;
+      return product >>> -k;
+    endfunction
+
+    // Bn/fs, Bn*T and the table row of one loop
+    function void loop_terms(int unsigned bw, int unsigned samples, output longint unsigned mu,
+                             output int eu, output longint unsigned mx, output int ex,
+                             output longint unsigned mux, output int eux, output int row);
+      longint unsigned mb;
+      int eb;
+      longint unsigned mn;
+      int en;
+      norm(bw, mb, eb);
+      multiply(mb, eb, 53740, -44, mu, eu);
+      norm(samples, mn, en);
+      multiply(mu, eu, mn, en, mx, ex);
+      multiply(mu, eu, mx, ex, mux, eux);
+      if (ex + 10 >= 0) row = 256;
+      else begin
+        longint unsigned scaled = (-(ex + 10) >= 64) ? 0 : (mx >> -(ex + 10));
+        row = int'((scaled + 1) >> 1);
+        if (row > 256) row = 256;
+      end
+    endfunction
+
+    // One dump through the loops; returns the words and the expected UPDATE record
+    function void update(ppy_model_loop_state ls, bit [511:0] dump, loop_settings_t settings,
+                         int unsigned task_id, int unsigned carrier_ratio,
+                         output int unsigned carrier_word, output int unsigned code_word,
+                         output bit [511:0] expected_update);
+      bit [15:0] flags = field(dump, 112, 16);
+      bit wiped = flags[FLAG_WIPED];
+      longint prompt[$];
+      longint early_late[$];
+      longint pair[$];
+      longint e_p;
+      longint e_f = 0;
+      longint e_d;
+      longint mag_early;
+      longint mag_late;
+      longint unused_angle;
+      longint unsigned mu, mx, mux, mg, mg2;
+      int eu, ex, eux, eg2, row;
+      longint unsigned gain_pm[3];
+      int gain_pe[3];
+      longint unsigned fll_m[2], dll_m[2];
+      int fll_e[2], dll_e[2];
+      longint r_next, f_next, c_next, dw, code_sum;
+      int unsigned wc;
+      longint wr;
+
+      // reseed on a new task
+      if (flags[FLAG_FIRST_OF_TASK] || !ls.valid || ls.task_id != task_id) begin
+        ls.f = longint'(signed'(32'(field(dump, 448, 32)))) <<< 32;
+        ls.r = 0;
+        ls.c = longint'(field(dump, 480, 32)) <<< 32;
+        ls.w_prev = field(dump, 448, 32);
+        ls.h_valid = 1'b0;
+      end
+
+      // normalized prompt, early and late
+      prompt.push_back(longint'(signed'(32'(field(dump, 256, 32)))));
+      prompt.push_back(longint'(signed'(32'(field(dump, 288, 32)))));
+      normalize(prompt);
+      early_late.push_back(longint'(signed'(32'(field(dump, 192, 32)))));
+      early_late.push_back(longint'(signed'(32'(field(dump, 224, 32)))));
+      early_late.push_back(longint'(signed'(32'(field(dump, 320, 32)))));
+      early_late.push_back(longint'(signed'(32'(field(dump, 352, 32)))));
+      normalize(early_late);
+
+      // discriminators
+      vectoring(prompt[0], prompt[1], wiped, e_p, mg);
+      if (ls.h_valid && !flags[FLAG_FIRST_OF_GEN]) begin
+        pair.push_back(prompt[1] * ls.h_i - prompt[0] * ls.h_q);
+        pair.push_back(prompt[0] * ls.h_i + prompt[1] * ls.h_q);
+        normalize(pair);
+        vectoring(pair[1], pair[0], wiped, e_f, mg);
+      end
+      vectoring(early_late[0], early_late[1], 1'b1, unused_angle, mag_early);
+      vectoring(early_late[2], early_late[3], 1'b1, unused_angle, mag_late);
+      e_d = divide(mag_early, mag_late);
+
+      // gains
+      loop_terms(settings.pll_bw, settings.tcoh_samples, mu, eu, mx, ex, mux, eux, row);
+      multiply(gain_mantissa[GAIN_P1][row], gain_exponent[GAIN_P1][row], mu, eu, gain_pm[0],
+               gain_pe[0]);
+      multiply(gain_mantissa[GAIN_P2][row], gain_exponent[GAIN_P2][row], mux, eux, gain_pm[1],
+               gain_pe[1]);
+      multiply(mux, eux, mx, ex, mg2, eg2);
+      multiply(gain_mantissa[GAIN_P3][row], gain_exponent[GAIN_P3][row], mg2, eg2, gain_pm[2],
+               gain_pe[2]);
+      loop_terms(settings.fll_bw, settings.tcoh_samples, mu, eu, mx, ex, mux, eux, row);
+      multiply(gain_mantissa[GAIN_S1][row], gain_exponent[GAIN_S1][row], mu, eu, fll_m[0],
+               fll_e[0]);
+      multiply(gain_mantissa[GAIN_S2][row], gain_exponent[GAIN_S2][row], mux, eux, fll_m[1],
+               fll_e[1]);
+      loop_terms(settings.dll_bw, settings.tcoh_samples, mu, eu, mx, ex, mux, eux, row);
+      multiply(gain_mantissa[GAIN_S1][row], gain_exponent[GAIN_S1][row], mu, eu, dll_m[0],
+               dll_e[0]);
+      multiply(gain_mantissa[GAIN_S2][row], gain_exponent[GAIN_S2][row], mux, eux, dll_m[1],
+               dll_e[1]);
+
+      // filters
+      r_next = ls.r + apply(e_p, gain_pm[2], gain_pe[2]) + apply(e_f, fll_m[1], fll_e[1]);
+      f_next = ls.f + apply(e_p, gain_pm[1], gain_pe[1]) + apply(e_f, fll_m[0], fll_e[0]) + r_next;
+      wc = 32'((f_next + apply(e_p, gain_pm[0], gain_pe[0])) >>> 32);
+      dw = longint'(signed'(32'(wc - ls.w_prev)));
+      c_next = ls.c + apply(e_d, dll_m[1], dll_e[1]) + dw * longint'({32'd0, carrier_ratio});
+      code_sum = c_next + apply(e_d, dll_m[0], dll_e[0]);
+      wr = code_sum >>> 32;
+      if (wr < 1) wr = 1;
+      if (wr > 64'sh7FFF_FFFF) wr = 64'sh7FFF_FFFF;
+
+      ls.r = r_next;
+      ls.f = f_next;
+      ls.c = c_next;
+      ls.w_prev = wc;
+      ls.h_i = prompt[0];
+      ls.h_q = prompt[1];
+      ls.h_valid = 1'b1;
+      ls.valid = 1'b1;
+      ls.task_id = task_id;
+
+      carrier_word = wc;
+      code_word = 32'(wr);
+      expected_update = make_header(REC_UPDATE, field(dump, 8, 8), field(dump, 16, 16),
+                                    field(dump, 64, 48), flags);
+      expected_update = put_field(expected_update, 128, 32, wc);
+      expected_update = put_field(expected_update, 160, 32, 32'(wr));
+      expected_update = put_field(expected_update, 192, 32, 32'(e_p));
+      expected_update = put_field(expected_update, 224, 32, 32'(e_f));
+      expected_update = put_field(expected_update, 256, 32, 32'(e_d));
+      expected_update = put_field(expected_update, 320, 38, (field(dump, 64, 48) >> 10) + 1);
+    endfunction
+  endclass
+
+  // Mutable channel state, copied so that a block can be retried
+  class ppy_model_track_state;
+    longint unsigned phase;
+    int unsigned code_frac;
+    int unsigned chip;
+    int unsigned mask_index;
+    int unsigned sec_index;
+    bit start_epoch;
+    bit start_sec_epoch;
+    int unsigned carrier_word;
+    int unsigned code_word;
+    int unsigned prev_carrier_word;
+    int unsigned prev_code_word;
+    bit history[HISTORY];
+    bit accumulating;
+    int unsigned period_count;
+    int sum_i[NUM_TAPS];
+    int sum_q[NUM_TAPS];
+    bit gap_pending;
+    bit first_of_gen;
+    bit first_of_task;
+    int unsigned generation;
+    loop_settings_t active;
+    bit shadow_pending;
+
+    function ppy_model_track_state copy();
+      ppy_model_track_state other = new();
+      other.phase = phase;
+      other.code_frac = code_frac;
+      other.chip = chip;
+      other.mask_index = mask_index;
+      other.sec_index = sec_index;
+      other.start_epoch = start_epoch;
+      other.start_sec_epoch = start_sec_epoch;
+      other.carrier_word = carrier_word;
+      other.code_word = code_word;
+      other.prev_carrier_word = prev_carrier_word;
+      other.prev_code_word = prev_code_word;
+      other.history = history;
+      other.accumulating = accumulating;
+      other.period_count = period_count;
+      other.sum_i = sum_i;
+      other.sum_q = sum_q;
+      other.gap_pending = gap_pending;
+      other.first_of_gen = first_of_gen;
+      other.first_of_task = first_of_task;
+      other.generation = generation;
+      other.active = active;
+      other.shadow_pending = shadow_pending;
+      return other;
+    endfunction
+  endclass
+
+  // One tracking channel: command effects, per-sample arithmetic and record matching
+  class ppy_model_channel;
+    typedef enum {
+      IDLE,
+      RUN,
+      LOST
+    } mode_e;
+
+    ppy_model_store store;
+    ppy_model_loops loops;
+    int index;
+    mode_e mode;
+    longint unsigned block;
+    ppy_model_track_state st;
+    ppy_model_loop_state loop_st;
+
+    // commands for this channel in push order
+    ppy_model_cmd cmds[$];
+    int cmd_next;
+
+    // task configuration
+    ppy_model_cmd task_cmd;
+    int unsigned code_slot;
+    int unsigned code_len;
+    int unsigned modulation;
+    int unsigned samples_per_chip;
+    int unsigned carrier_ratio;
+    bit sec_wipe;
+    bit sec_polarity;
+    int unsigned sec_slot;
+    int unsigned sec_len;
+    bit [BOC_MASK_W-1:0] boc_mask;
+    bit update_records;
+    int unsigned task_number;
+
+    // shadow written by RECFG
+    loop_settings_t shadow;
+    bit shadow_at_sec;
+    int unsigned shadow_version;
+    ppy_model_cmd shadow_cmd;
+
+    ppy_model_cmd latches[$];
+    due_update_t updates_due[$];
+
+    // records read from the ring and not yet matched
+    bit [511:0] dump_queue[$];
+    bit [511:0] swap_queue[$];
+    bit [511:0] latch_queue[$];
+    bit [511:0] update_queue[$];
+    longint unsigned last_dump_time;
+    longint unsigned last_dump_gen;
+    int unsigned dumps_received;
+
+    // scratch for one block
+    bit replica[REPLICA_SAMPLES];
+    bit epoch_flag[BLOCK];
+    bit sec_epoch_flag[BLOCK];
+
+    // counts for the report
+    int unsigned dumps_checked;
+    int unsigned dumps_unchecked;
+    int unsigned swaps_checked;
+    int unsigned latches_checked;
+    int unsigned updates_checked;
+    int unsigned blocks_run;
+    int unsigned tasks_started;
+    int unsigned tasks_lost;
+
+    function new(ppy_model_store shared, ppy_model_loops loop_model, int channel);
+      store = shared;
+      loops = loop_model;
+      index = channel;
+      st = new();
+      reset();
+    endfunction
+
+    function void reset();
+      mode = IDLE;
+      block = 0;
+      st = new();
+      st.generation = 0;
+      loop_st = new();
+      last_dump_time = 0;
+      last_dump_gen = 0;
+      dumps_received = 0;
+      cmds.delete();
+      cmd_next = 0;
+      task_cmd = null;
+      shadow_version = 0;
+      shadow_cmd = null;
+      task_number = 0;
+      latches.delete();
+      updates_due.delete();
+      dump_queue.delete();
+      swap_queue.delete();
+      latch_queue.delete();
+      update_queue.delete();
+    endfunction
+
+    function void receive(bit [511:0] rec);
+      case (field(
+          rec, 0, 8
+      ))
+        REC_DUMP: begin
+          dump_queue.push_back(rec);
+          last_dump_time = field(rec, 64, 48);
+          last_dump_gen  = field(rec, 16, 16);
+          dumps_received++;
+        end
+        REC_SWAP:  swap_queue.push_back(rec);
+        REC_LATCH: latch_queue.push_back(rec);
+        REC_UPDATE: begin
+          // the DUMP of a dump is written before its UPDATE
+          if (dumps_received == 0 || field(
+                  rec, 64, 48
+              ) > last_dump_time || (field(
+                  rec, 64, 48
+              ) == last_dump_time && field(
+                  rec, 16, 16
+              ) != last_dump_gen))
+            store.fail($sformatf("%s: arrived before its DUMP", record_name(rec)));
+          update_queue.push_back(rec);
+        end
+        default:   store.fail($sformatf("%s: not a channel record", record_name(rec)));
+      endcase
+    endfunction
+
+    // A queued record of this channel, from block b on, of a generation before gen_limit
+    function bit has_record_from(longint unsigned b, int unsigned gen_limit);
+      foreach (dump_queue[n])
+      if (field(
+              dump_queue[n], 64, 48
+          ) >= BLOCK * b && !gen_not_before(
+              field(dump_queue[n], 16, 16), gen_limit
+          ))
+        return 1'b1;
+      foreach (swap_queue[n])
+      if (field(
+              swap_queue[n], 64, 48
+          ) >= BLOCK * b && !gen_not_before(
+              field(swap_queue[n], 16, 16), gen_limit
+          ))
+        return 1'b1;
+      foreach (latch_queue[n])
+      if (field(
+              latch_queue[n], 64, 48
+          ) >= BLOCK * b && !gen_not_before(
+              field(latch_queue[n], 16, 16), gen_limit
+          ))
+        return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function bit has_record_at_or_after_gen(int unsigned gen);
+      foreach (dump_queue[n]) if (gen_not_before(field(dump_queue[n], 16, 16), gen)) return 1'b1;
+      foreach (swap_queue[n]) if (gen_not_before(field(swap_queue[n], 16, 16), gen)) return 1'b1;
+      foreach (latch_queue[n]) if (gen_not_before(field(latch_queue[n], 16, 16), gen)) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Drops queued records older than gen; they belong to a task that ended
+    function void drain_before(int unsigned gen, bit lost);
+      bit [511:0] kept[$];
+      for (int kind = 0; kind < 4; kind++) begin
+        bit [511:0] queue[$];
+        case (kind)
+          0: queue = dump_queue;
+          1: queue = swap_queue;
+          2: queue = latch_queue;
+          default: queue = update_queue;
+        endcase
+        kept.delete();
+        foreach (queue[n]) begin
+          if (gen_not_before(field(queue[n], 16, 16), gen)) kept.push_back(queue[n]);
+          else if (lost) dumps_unchecked++;
+          else if (kind == 3) begin
+            // an update computed after the channel was re-tasked is dropped by
+            // the channel manager, but its record can still be written
+          end else
+            store.fail($sformatf(
+                       "%s: no such record expected from the ended task", record_name(queue[n])));
+        end
+        case (kind)
+          0: dump_queue = kept;
+          1: swap_queue = kept;
+          2: latch_queue = kept;
+          default: update_queue = kept;
+        endcase
+      end
+    endfunction
+
+    function void start_task(ppy_model_cmd cmd);
+      longint unsigned delta;
+      longint unsigned position;
+      longint signed doppler;
+      longint signed product;
+      longint signed rate;
+      int unsigned chip_ref;
+      int unsigned frac_ref;
+      bit [63:0] position_bits;
+
+      if (cmd.ack_gen != ((st.generation + 1) & GEN_MASK))
+        store.fail($sformatf(
+                   "ACK of TRK id %0d ch %0d: generation %0d, %0d expected",
+                   cmd.id,
+                   index,
+                   cmd.ack_gen,
+                   (st.generation + 1) & GEN_MASK
+                   ));
+      drain_before(cmd.ack_gen, mode == LOST);
+
+      // configuration from the command and its descriptor
+      task_cmd = cmd;
+      samples_per_chip = cmd.desc_cfg[5:0];
+      modulation = cmd.desc_cfg[9:8];
+      carrier_ratio = cmd.desc_ratio;
+      code_slot = cmd.args[0][23:16];
+      code_len = cmd.args[1][13:0];
+      sec_wipe = 1'b0;
+      sec_polarity = 1'b0;
+      sec_slot = 0;
+      sec_len = 0;
+      boc_mask = cmd.boc_mask;
+      update_records = cmd.update_records;
+      task_number = (task_number + 1) & 8'hFF;
+
+      // words and code phase propagated to the start block
+      doppler = longint'(signed'(cmd.args[3]));
+      product = doppler * longint'({32'd0, cmd.desc_ratio});
+      rate = longint'({32'd0, cmd.desc_chip_rate}) + (product >>> 32);
+      chip_ref = cmd.args[2][31:18];
+      frac_ref = cmd.args[2][17:0];
+      delta = (BLOCK * cmd.start_block - longint'({32'd0, cmd.args[4]})) & 64'hFFFF_FFFF;
+      if (delta >= 64'h8000_0000)
+          store.fail($sformatf("TRK id %0d ch %0d accepted with start block %0d and S_ref %0d: \
+delta %0d is not below 2^31", cmd.id, index, cmd.start_block, cmd.args[4], delta));
+      position = ({32'd0, chip_ref} << 32) + ({32'd0, frac_ref} << 14) +
+          longint'(rate[31:0]) * delta;
+      position_bits = position;
+
+      st = new();
+      st.generation = cmd.ack_gen;
+      st.phase = 0;
+      st.code_frac = position_bits[31:0];
+      st.chip = code_len == 0 ? 0 : int'(position_bits[63:32] % code_len);
+      st.mask_index = st.chip % 33;
+      st.sec_index = 0;
+      st.start_epoch = 1'b0;
+      st.start_sec_epoch = 1'b0;
+      st.carrier_word = cmd.desc_if + cmd.args[3];
+      st.code_word = rate[31:0];
+      st.prev_carrier_word = st.carrier_word;
+      st.prev_code_word = st.code_word;
+      foreach (st.history[n]) st.history[n] = 1'b0;
+      st.accumulating = 1'b0;
+      st.period_count = 0;
+      foreach (st.sum_i[n]) begin
+        st.sum_i[n] = 0;
+        st.sum_q[n] = 0;
+      end
+      st.gap_pending = 1'b0;
+      st.first_of_gen = 1'b1;
+      st.first_of_task = 1'b1;
+      st.active.d1 = cmd.args[1][20:16];
+      st.active.d2 = cmd.args[1][28:24];
+      st.active.tcoh = cmd.args[5][7:0];
+      st.active.pll_bw = cmd.args[5][15:8];
+      st.active.fll_bw = cmd.args[5][23:16];
+      st.active.dll_bw = cmd.args[5][31:24];
+      st.active.tcoh_samples = cmd.args[5][7:0] * code_len * samples_per_chip;
+      st.shadow_pending = 1'b0;
+
+      latches.delete();
+      updates_due.delete();
+      mode  = RUN;
+      block = cmd.start_block;
+      tasks_started++;
+      store.note($sformatf(
+                 "ch %0d starts at block %0d gen %0d chip %0d frac 0x%08x",
+                 index,
+                 block,
+                 st.generation,
+                 st.chip,
+                 st.code_frac
+                 ));
+    endfunction
+
+    function void stop_task(ppy_model_cmd cmd);
+      if (cmd.ack_gen != ((st.generation + 1) & GEN_MASK))
+        store.fail($sformatf(
+                   "ACK of STOP id %0d ch %0d: generation %0d, %0d expected",
+                   cmd.id,
+                   index,
+                   cmd.ack_gen,
+                   (st.generation + 1) & GEN_MASK
+                   ));
+      drain_before(cmd.ack_gen, mode == LOST);
+      st.generation = cmd.ack_gen;
+      st.shadow_pending = 1'b0;
+      latches.delete();
+      updates_due.delete();
+      task_number = (task_number + 1) & 8'hFF;
+      mode = IDLE;
+    endfunction
+
+    // Takes the commands that can affect block b; 0 means wait for records
+    function int take_commands(longint unsigned b, bit final_mode);
+      while (cmd_next < cmds.size()) begin
+        ppy_model_cmd cmd = cmds[cmd_next];
+        bit reached = b >= first_block(cmd.push_time);
+
+        if (!cmd.acked) begin
+          // a missing acknowledgment is reported by the command checker
+          if (final_mode) begin
+            cmd_next++;
+            continue;
+          end
+          if (mode == IDLE || reached) return 0;
+          return 1;
+        end
+
+        if (!cmd.accepted()) begin
+          if (mode != IDLE && !reached) return 1;
+          if (cmd.opcode != OP_LATCH && cmd.status != ACK_BAD_CHANNEL &&
+              !(cmd.ack_gen == st.generation ||
+                (mode != IDLE && cmd.ack_gen == ((st.generation + 1) & GEN_MASK))))
+            store.fail($sformatf("ACK of rejected command id %0d ch %0d: generation %0d, %0d \
+in force", cmd.id, index, cmd.ack_gen, st.generation));
+          cmd_next++;
+          continue;
+        end
+
+        case (cmd.opcode)
+          OP_TRK: begin
+            if (mode != IDLE && cmd.start_block > b) return 1;
+            if (cmd.start_block < b)
+              store.fail($sformatf(
+                         "TRK id %0d ch %0d: start block %0d, channel already at %0d",
+                         cmd.id,
+                         index,
+                         cmd.start_block,
+                         b
+                         ));
+            start_task(cmd);
+            cmd_next++;
+            return 2;
+          end
+
+          OP_STOP: begin
+            if (mode != IDLE) begin
+              if (BLOCK * (b + 2) + TIME_SLACK <= cmd.push_time) return 1;
+              if (BLOCK * (b + 1) <= cmd.ack_time + TIME_SLACK) begin
+                if (has_record_from(b, cmd.ack_gen)) return 1;
+                if (!final_mode && !has_record_at_or_after_gen(cmd.ack_gen)) return 0;
+              end
+              stop_task(cmd);
+            end
+            cmd_next++;
+          end
+
+          OP_RECFG: begin
+            if (mode == IDLE) begin
+              cmd_next++;
+              continue;
+            end
+            if (!reached) return 1;
+            if (st.shadow_pending && cmd.status == ACK_OK) begin
+              if (b <= must_block(cmd.ack_time)) return 1;
+              store.fail($sformatf("RECFG id %0d ch %0d acknowledged OK, but shadow version %0d \
+was still pending", cmd.id, index, shadow_version));
+            end
+            if (cmd.ack_gen != st.generation && cmd.ack_gen != ((st.generation + 1) & GEN_MASK))
+              store.fail($sformatf(
+                         "ACK of RECFG id %0d ch %0d: generation %0d, %0d in force",
+                         cmd.id,
+                         index,
+                         cmd.ack_gen,
+                         st.generation
+                         ));
+            shadow = st.active;
+            shadow.d1 = cmd.args[1][20:16];
+            shadow.d2 = cmd.args[1][28:24];
+            shadow.tcoh = cmd.args[5][7:0];
+            shadow.pll_bw = cmd.args[5][15:8];
+            shadow.fll_bw = cmd.args[5][23:16];
+            shadow.dll_bw = cmd.args[5][31:24];
+            shadow.tcoh_samples = cmd.args[5][7:0] * code_len * samples_per_chip;
+            shadow_at_sec = cmd.args[0][8];
+            shadow_version = (shadow_version + 1) & 4'hF;
+            shadow_cmd = cmd;
+            st.shadow_pending = 1'b1;
+            cmd_next++;
+          end
+
+          OP_LATCH: begin
+            if (mode != IDLE && !reached) return 1;
+            if (mode == RUN && cmd.latch_includes(index)) latches.push_back(cmd);
+            cmd_next++;
+          end
+
+          default: cmd_next++;
+        endcase
+      end
+      return 1;
+    endfunction
+
+    // Advances by one step; returns 0 when nothing more can be done now
+    function bit step(bit final_mode);
+      longint unsigned b = block;
+      int taken = take_commands(b, final_mode);
+      if (taken == 0) return 1'b0;
+      if (taken == 2) return 1'b1;
+      if (mode == IDLE) return 1'b0;
+      if (BLOCK * (b + 1) > store.num_samples) return 1'b0;
+      if (mode == LOST) begin
+        block++;
+        return 1'b1;
+      end
+      return run_block(final_mode);
+    endfunction
+
+    function void progress(bit final_mode);
+      while (step(
+          final_mode
+      )) begin
+      end
+      if (final_mode) finish();
+    endfunction
+
+    function void drop_stale_updates();
+      if (task_cmd == null) return;
+      while (update_queue.size() > 0 && !gen_not_before(
+          field(update_queue[0], 16, 16), task_cmd.ack_gen
+      ))
+      void'(update_queue.pop_front());
+    endfunction
+
+    function void finish();
+      drop_stale_updates();
+      foreach (latches[n])
+      if (mode == RUN && block > must_block(
+              latches[n].ack_time
+          ) && store.required(
+              must_block(latches[n].ack_time)
+          ))
+        store.fail($sformatf("LATCH id %0d: no record for ch %0d", latches[n].id, index));
+      foreach (dump_queue[n])
+      if (mode == LOST) dumps_unchecked++;
+      else store.fail($sformatf("%s: not expected by the model", record_name(dump_queue[n])));
+      foreach (swap_queue[n])
+      if (mode != LOST)
+        store.fail($sformatf("%s: not expected by the model", record_name(swap_queue[n])));
+      foreach (latch_queue[n])
+      if (mode != LOST)
+        store.fail($sformatf("%s: not expected by the model", record_name(latch_queue[n])));
+      foreach (update_queue[n])
+      if (mode != LOST && store.dropped_allowance == 0)
+        store.fail($sformatf("%s: no dump of the model uses it", record_name(update_queue[n])));
+      dump_queue.delete();
+      swap_queue.delete();
+      latch_queue.delete();
+      update_queue.delete();
+    endfunction
+
+    // Replica, epochs and the code state at the next block, with this block's words
+    function void generate_replica(ppy_model_track_state s, output int unsigned next_frac,
+                                   output int unsigned next_chip, output int unsigned next_mask,
+                                   output int unsigned next_sec, output bit next_epoch,
+                                   output bit next_sec_epoch);
+      int unsigned frac = s.code_frac;
+      int unsigned chip = s.chip;
+      int unsigned mask_index = s.mask_index;
+      int unsigned sec_index = s.sec_index;
+      int unsigned rate = s.code_word;
+      bit epoch = s.start_epoch;
+      bit sec_epoch = s.start_sec_epoch;
+      int unsigned word_base = code_slot * PRIMARY_SLOT_CHIPS;
+
+      for (int n = 0; n < HISTORY; n++) replica[n] = s.history[n];
+      for (int j = 0; j < BLOCK + HISTORY; j++) begin
+        bit [32:0] sum;
+        bit code_bit;
+        bit sub;
+        int unsigned bit_index;
+        if (j > 0) begin
+          sum = {1'b0, frac} + {1'b0, rate};
+          frac = sum[31:0];
+          epoch = 1'b0;
+          sec_epoch = 1'b0;
+          if (sum[32]) begin
+            chip++;
+            mask_index = (mask_index == 32) ? 0 : mask_index + 1;
+            if (chip >= code_len) begin
+              chip = 0;
+              mask_index = 0;
+              epoch = 1'b1;
+              sec_index++;
+              if (sec_len != 0 ? sec_index >= sec_len : sec_index >= (1 << SEC_LEN_W)) begin
+                sec_index = 0;
+                sec_epoch = 1'b1;
+              end
+            end
+          end
+        end
+        if (j == BLOCK) begin
+          next_frac = frac;
+          next_chip = chip;
+          next_mask = mask_index;
+          next_sec = sec_index;
+          next_epoch = epoch;
+          next_sec_epoch = sec_epoch;
+        end
+        if (j < BLOCK) begin
+          epoch_flag[j] = epoch;
+          sec_epoch_flag[j] = sec_epoch && sec_wipe;
+        end
+
+        bit_index = word_base + chip;
+        code_bit  = store.primary[(bit_index>>6)%PRIMARY_WORDS][bit_index&63];
+        case (modulation)
+          1: sub = frac[31];
+          2: begin
+            bit [11:0] scaled = 12 * frac[31:24];
+            sub = boc_mask[mask_index] ? scaled[8] : frac[31];
+          end
+          default: sub = 1'b0;
+        endcase
+        if (sec_wipe) code_bit ^= store.secondary_bit(sec_slot, sec_index) ^ sec_polarity;
+        replica[HISTORY+j] = code_bit ^ sub;
+      end
+    endfunction
+
+    function bit [511:0] make_dump(ppy_model_track_state s, longint unsigned epoch_time,
+                                   bit truncated, int unsigned carrier_word,
+                                   int unsigned code_word);
+      int unsigned flags = 0;
+      bit [511:0] rec;
+      flags[FLAG_FIRST_OF_GEN] = s.first_of_gen;
+      flags[FLAG_TRUNCATED] = truncated;
+      flags[FLAG_GAP] = s.gap_pending;
+      flags[FLAG_WIPED] = sec_wipe;
+      flags[FLAG_FIRST_OF_TASK] = s.first_of_task;
+      flags[FLAG_LOOP_SKIPPED] = truncated;
+      rec = make_header(REC_DUMP, index, s.generation, epoch_time, flags);
+      for (int tap = 0; tap < NUM_TAPS; tap++) begin
+        rec = put_field(rec, 128 + 64 * tap, 32, s.sum_i[tap]);
+        rec = put_field(rec, 160 + 64 * tap, 32, s.sum_q[tap]);
+      end
+      rec = put_field(rec, 448, 32, carrier_word);
+      rec = put_field(rec, 480, 32, code_word);
+      return rec;
+    endfunction
+
+    function bit check_dump(bit [511:0] expected, bit [511:0] seen);
+      string names[$] = '{
+          "type",
+          "channel",
+          "generation",
+          "sample time",
+          "flags",
+          "very early I",
+          "very early Q",
+          "early I",
+          "early Q",
+          "prompt I",
+          "prompt Q",
+          "late I",
+          "late Q",
+          "very late I",
+          "very late Q",
+          "carrier word",
+          "code rate"
+      };
+      int lows[$] = '{
+          0,
+          8,
+          16,
+          64,
+          112,
+          128,
+          160,
+          192,
+          224,
+          256,
+          288,
+          320,
+          352,
+          384,
+          416,
+          448,
+          480
+      };
+      int widths[$] = '{8, 8, 16, 48, 16, 32, 32, 32, 32, 32, 32, 32, 32, 32, 32, 32, 32};
+      return store.compare(expected, seen, names, lows, widths);
+    endfunction
+
+    function void check_latch(bit [511:0] seen, ppy_model_track_state s, int unsigned gen_pre,
+                              int unsigned count_pre, int unsigned gen_post,
+                              int unsigned count_post, ppy_model_cmd cmd);
+      bit [511:0] expected = make_header(REC_LATCH, index, gen_pre, BLOCK * block, 0);
+      string names[$] = '{
+          "type",
+          "channel",
+          "sample time",
+          "carrier phase",
+          "cycle count",
+          "code fraction",
+          "chip",
+          "carrier word",
+          "code rate"
+      };
+      int lows[$] = '{0, 8, 64, 128, 160, 192, 224, 256, 288};
+      int widths[$] = '{8, 8, 48, 32, 32, 32, 14, 32, 32};
+      longint unsigned count_seen = field(seen, 320, 8);
+      longint unsigned gen_seen = field(seen, 16, 16);
+      expected = put_field(expected, 128, 64, s.phase);
+      expected = put_field(expected, 192, 32, s.code_frac);
+      expected = put_field(expected, 224, 14, s.chip);
+      expected = put_field(expected, 240, 11, s.sec_index);
+      expected = put_field(expected, 256, 32, s.carrier_word);
+      expected = put_field(expected, 288, 32, s.code_word);
+      latches_checked++;
+      if (!store.compare(expected, seen, names, lows, widths)) return;
+      if (sec_wipe && field(seen, 240, 11) != s.sec_index)
+        store.fail($sformatf(
+                   "%s: secondary index expected %0d seen %0d",
+                   record_name(
+                       seen
+                   ),
+                   s.sec_index,
+                   field(
+                       seen, 240, 11
+                   )
+                   ));
+
+      // an epoch on the latched sample may be counted either side of the latch
+      if (!((gen_seen == gen_pre && count_seen == (count_pre & 8'hFF)) ||
+            (gen_seen == gen_post && count_seen == (count_post & 8'hFF))))
+        store.fail($sformatf(
+                   "%s: generation and period count expected %0d/%0d seen %0d/%0d",
+                   record_name(
+                       seen
+                   ),
+                   gen_pre,
+                   count_pre,
+                   gen_seen,
+                   count_seen
+                   ));
+      if (cmd.latch_time_known && cmd.latch_time != BLOCK * block)
+        store.fail($sformatf(
+                   "%s: LATCH id %0d latched channels at %0d and %0d",
+                   record_name(
+                       seen
+                   ),
+                   cmd.id,
+                   cmd.latch_time,
+                   BLOCK * block
+                   ));
+      cmd.latch_time_known = 1'b1;
+      cmd.latch_time = BLOCK * block;
+    endfunction
+
+    function void check_swap(bit [511:0] seen, int unsigned new_gen, longint unsigned epoch_time);
+      bit [511:0] expected = make_header(REC_SWAP, index, new_gen, epoch_time, 0);
+      string names[$] = '{
+          "type",
+          "channel",
+          "generation",
+          "sample time",
+          "shadow version",
+          "secondary-epoch condition"
+      };
+      int lows[$] = '{0, 8, 16, 64, 128, 132};
+      int widths[$] = '{8, 8, 16, 48, 4, 1};
+      expected = put_field(expected, 128, 4, shadow_version);
+      expected = put_field(expected, 132, 1, shadow_at_sec);
+      swaps_checked++;
+      void'(store.compare(expected, seen, names, lows, widths));
+    endfunction
+
+    // Runs one block of a tracking channel; nothing is committed unless every
+    // record the block needs has been read
+    function bit run_block(bit final_mode);
+      longint unsigned b = block;
+      longint unsigned block_start = BLOCK * b;
+      ppy_model_track_state s = st.copy();
+      ppy_model_loop_state ls = loop_st.copy();
+      int updates_used = 0;
+      bit [511:0] expected_updates[$];
+      string deferred[$];
+      longint unsigned swap_time = 0;
+      int unsigned swap_gen = 0;
+      int swap_at = -1;
+      bit swap_consumed = 1'b0;
+      bit [511:0] expected_dumps[$];
+      due_update_t next_due[$];
+      ppy_model_cmd latch_cmd = null;
+      ppy_model_track_state latch_view = null;
+      bit latch_consumed = 1'b0;
+      int unsigned latch_gen_post;
+      int unsigned latch_count_post;
+      int unsigned next_frac, next_chip, next_mask, next_sec;
+      bit next_epoch, next_sec_epoch;
+      int unsigned carrier_word;
+      int unsigned code_word;
+      int unsigned d1, d2;
+
+      // an update of the ended task may still be written after the new one started
+      drop_stale_updates();
+
+      // words for this block from the updates of the previous one
+      foreach (updates_due[n]) begin
+        due_update_t due;
+        due = updates_due[n];
+        if (update_records) begin
+          bit [511:0] upd;
+          if (n >= update_queue.size()) begin
+            if (!final_mode) return 1'b0;
+            if (store.required(b - 1))
+              store.fail($sformatf(
+                         "UPDATE ch %0d gen %0d for the dump at %0d is missing",
+                         index,
+                         due.generation,
+                         due.epoch
+                         ));
+            mode = LOST;
+            tasks_lost++;
+            return 1'b1;
+          end
+          upd = update_queue[n];
+          if (field(
+                  upd, 16, 16
+              ) != due.generation || field(
+                  upd, 64, 48
+              ) != due.epoch || field(
+                  upd, 320, 38
+              ) != due.effective_block) begin
+            deferred.push_back($sformatf(
+                               "%s: expected the update of the dump at %0d gen %0d \
+for block %0d, seen dump time %0d block %0d",
+                               record_name(
+                                   upd
+                               ),
+                               due.epoch,
+                               due.generation,
+                               due.effective_block,
+                               field(
+                                   upd, 64, 48
+                               ),
+                               field(
+                                   upd, 320, 38
+                               )
+                               ));
+          end
+          if (loops.defined()) begin
+            bit [511:0] expected_update;
+            int unsigned loop_words[2];
+            loops.update(ls, due.record, due.settings, due.task_id, carrier_ratio, loop_words[0],
+                         loop_words[1], expected_update);
+            expected_updates.push_back(expected_update);
+          end
+          s.carrier_word = field(upd, 128, 32);
+          s.code_word = field(upd, 160, 32);
+          updates_used++;
+        end else if (loops.defined()) begin
+          bit [511:0] expected_update;
+          loops.update(ls, due.record, due.settings, due.task_id, carrier_ratio, s.carrier_word,
+                       s.code_word, expected_update);
+        end else begin
+          // without update records or a loop model the words are unknown
+          mode = LOST;
+          tasks_lost++;
+          store.note($sformatf("ch %0d: words after block %0d unknown, checks stop", index, b - 1));
+          return 1'b1;
+        end
+      end
+
+      // latch on the first sample of this block
+      if (latches.size() > 0) begin
+        ppy_model_cmd cmd = latches[0];
+        if (latch_queue.size() == 0) begin
+          if (!final_mode) return 1'b0;
+          if (b >= must_block(cmd.ack_time) && store.required(b))
+            store.fail($sformatf("LATCH id %0d: no record for ch %0d", cmd.id, index));
+          if (b >= must_block(cmd.ack_time)) latch_consumed = 1'b1;
+        end else begin
+          longint unsigned t = field(latch_queue[0], 64, 48);
+          if (t == block_start) begin
+            latch_cmd = cmd;
+            latch_consumed = 1'b1;
+          end else if (t < block_start || t % BLOCK != 0) begin
+            store.fail($sformatf(
+                       "%s: LATCH id %0d expected on a block start from %0d",
+                       record_name(
+                           latch_queue[0]
+                       ),
+                       cmd.id,
+                       BLOCK * first_block(
+                           cmd.push_time
+                       )
+                       ));
+            void'(latch_queue.pop_front());
+            latch_consumed = 1'b1;
+          end else if (b >= must_block(cmd.ack_time)) begin
+            store.fail($sformatf(
+                       "%s: LATCH id %0d should have latched at %0d",
+                       record_name(
+                           latch_queue[0]
+                       ),
+                       cmd.id,
+                       block_start
+                       ));
+            latch_consumed = 1'b1;
+          end
+        end
+      end
+
+      generate_replica(s, next_frac, next_chip, next_mask, next_sec, next_epoch, next_sec_epoch);
+
+      // swap on the first qualifying epoch of the block
+      if (s.shadow_pending && b >= first_block(shadow_cmd.push_time)) begin
+        int first_qualifying = -1;
+        for (int j = 0; j < BLOCK; j++)
+        if (shadow_at_sec ? sec_epoch_flag[j] : epoch_flag[j]) begin
+          first_qualifying = j;
+          break;
+        end
+        if (first_qualifying >= 0) begin
+          if (swap_queue.size() == 0) begin
+            if (!final_mode) return 1'b0;
+            if (b >= must_block(shadow_cmd.ack_time) && store.required(b))
+              store.fail($sformatf(
+                         "ch %0d: no SWAP for shadow version %0d at epoch %0d",
+                         index,
+                         shadow_version,
+                         block_start + first_qualifying
+                         ));
+          end else begin
+            longint unsigned t = field(swap_queue[0], 64, 48);
+            if (t == block_start + first_qualifying) begin
+              swap_at = first_qualifying;
+              swap_consumed = 1'b1;
+            end else if (t < block_start + first_qualifying) begin
+              store.fail(
+                  $sformatf(
+                  "%s: not a qualifying epoch at or after block %0d", record_name(swap_queue[0]), b
+                  ));
+              void'(swap_queue.pop_front());
+            end else if (b >= must_block(shadow_cmd.ack_time)) begin
+              deferred.push_back($sformatf(
+                                 "%s: shadow version %0d should have applied at %0d",
+                                 record_name(
+                                     swap_queue[0]
+                                 ),
+                                 shadow_version,
+                                 block_start + first_qualifying
+                                 ));
+            end
+          end
+        end
+      end
+
+      if (store.gap_block(b)) s.gap_pending = 1'b1;
+      carrier_word = s.carrier_word;
+      code_word = s.code_word;
+      d1 = s.active.d1;
+      d2 = s.active.d2;
+      latch_gen_post = s.generation;
+      latch_count_post = s.period_count;
+      if (latch_cmd != null) latch_view = s.copy();
+
+      // per-sample correlation
+      begin
+        int unsigned phase_low = s.phase[31:0];
+        longint unsigned start_offset = block_start;
+        int sum_i[NUM_TAPS];
+        int sum_q[NUM_TAPS];
+        bit accumulating = s.accumulating;
+        sum_i = s.sum_i;
+        sum_q = s.sum_q;
+        for (int j = 0; j < BLOCK; j++) begin
+          if (epoch_flag[j]) begin
+            bit closes;
+            longint unsigned epoch_time = start_offset + j;
+            int unsigned last_carrier = (j == 0) ? s.prev_carrier_word : carrier_word;
+            int unsigned last_code = (j == 0) ? s.prev_code_word : code_word;
+            if (accumulating) begin
+              s.period_count++;
+              closes = s.period_count >= s.active.tcoh;
+              if (closes || j == swap_at) begin
+                bit [511:0] rec;
+                s.sum_i = sum_i;
+                s.sum_q = sum_q;
+                rec = make_dump(s, epoch_time, !closes, last_carrier, last_code);
+                expected_dumps.push_back(rec);
+                if (closes) begin
+                  due_update_t due;
+                  due.epoch = epoch_time;
+                  due.generation = s.generation;
+                  due.effective_block = b + 1;
+                  due.settings = s.active;
+                  due.task_id = task_number;
+                  due.record = rec;
+                  next_due.push_back(due);
+                end
+                s.first_of_gen  = 1'b0;
+                s.first_of_task = 1'b0;
+                s.gap_pending   = 1'b0;
+                s.period_count  = 0;
+                foreach (sum_i[tap]) begin
+                  sum_i[tap] = 0;
+                  sum_q[tap] = 0;
+                end
+              end
+            end else begin
+              accumulating   = 1'b1;
+              s.period_count = 0;
+            end
+            if (j == swap_at) begin
+              s.generation = (s.generation + 1) & GEN_MASK;
+              s.active = shadow;
+              s.shadow_pending = 1'b0;
+              s.first_of_gen = 1'b1;
+              s.period_count = 0;
+              d1 = s.active.d1;
+              d2 = s.active.d2;
+              swap_gen = s.generation;
+              swap_time = epoch_time;
+            end
+            if (j == 0) begin
+              latch_gen_post   = s.generation;
+              latch_count_post = s.period_count;
+            end
+          end
+
+          if (accumulating) begin
+            int pair = store.wipe_table[(phase_low>>27)*256+store.codes[start_offset+j]];
+            int wiped_i = int'(signed'(pair[15:0]));
+            int wiped_q = int'(signed'(pair[31:16]));
+            int center = HISTORY + j;
+            if (replica[center+d2]) begin
+              sum_i[TAP_VE] -= wiped_i;
+              sum_q[TAP_VE] -= wiped_q;
+            end else begin
+              sum_i[TAP_VE] += wiped_i;
+              sum_q[TAP_VE] += wiped_q;
+            end
+            if (replica[center+d1]) begin
+              sum_i[TAP_E] -= wiped_i;
+              sum_q[TAP_E] -= wiped_q;
+            end else begin
+              sum_i[TAP_E] += wiped_i;
+              sum_q[TAP_E] += wiped_q;
+            end
+            if (replica[center]) begin
+              sum_i[TAP_P] -= wiped_i;
+              sum_q[TAP_P] -= wiped_q;
+            end else begin
+              sum_i[TAP_P] += wiped_i;
+              sum_q[TAP_P] += wiped_q;
+            end
+            if (replica[center-d1]) begin
+              sum_i[TAP_L] -= wiped_i;
+              sum_q[TAP_L] -= wiped_q;
+            end else begin
+              sum_i[TAP_L] += wiped_i;
+              sum_q[TAP_L] += wiped_q;
+            end
+            if (replica[center-d2]) begin
+              sum_i[TAP_VL] -= wiped_i;
+              sum_q[TAP_VL] -= wiped_q;
+            end else begin
+              sum_i[TAP_VL] += wiped_i;
+              sum_q[TAP_VL] += wiped_q;
+            end
+          end
+          phase_low += carrier_word;
+        end
+        s.sum_i = sum_i;
+        s.sum_q = sum_q;
+        s.accumulating = accumulating;
+      end
+
+      // every dump of the block must have been read before anything is committed
+      if (dump_queue.size() < expected_dumps.size() && !final_mode) return 1'b0;
+
+      foreach (expected_dumps[n]) begin
+        if (n < dump_queue.size()) begin
+          dumps_checked++;
+          void'(check_dump(expected_dumps[n], dump_queue[n]));
+        end else if (store.required(b)) begin
+          if (store.dropped_allowance > 0) store.dropped_allowance--;
+          else
+            store.fail($sformatf(
+                       "ch %0d: DUMP gen %0d at %0d is missing",
+                       index,
+                       field(
+                           expected_dumps[n], 16, 16
+                       ),
+                       field(
+                           expected_dumps[n], 64, 48
+                       )
+                       ));
+        end
+      end
+
+      foreach (deferred[n]) store.fail(deferred[n]);
+      foreach (expected_updates[n]) begin
+        updates_checked++;
+        void'(check_update(expected_updates[n], update_queue[n]));
+      end
+      if (!loops.defined()) updates_checked += updates_used;
+      if (swap_consumed) check_swap(swap_queue[0], swap_gen, swap_time);
+      if (latch_cmd != null)
+        check_latch(latch_queue[0], latch_view, latch_view.generation, latch_view.period_count,
+                    latch_gen_post, latch_count_post, latch_cmd);
+
+      // commit
+      for (int n = 0; n < expected_dumps.size() && dump_queue.size() > 0; n++)
+      void'(dump_queue.pop_front());
+      for (int n = 0; n < updates_used; n++) void'(update_queue.pop_front());
+      if (swap_consumed) void'(swap_queue.pop_front());
+      if (latch_cmd != null) void'(latch_queue.pop_front());
+      if (latch_consumed) void'(latches.pop_front());
+      updates_due = next_due;
+
+      s.phase = st.phase + BLOCK * {{32{carrier_word[31]}}, carrier_word};
+      s.code_frac = next_frac;
+      s.chip = next_chip;
+      s.mask_index = next_mask;
+      s.sec_index = next_sec;
+      s.start_epoch = next_epoch;
+      s.start_sec_epoch = next_sec_epoch;
+      s.prev_carrier_word = carrier_word;
+      s.prev_code_word = code_word;
+      for (int n = 0; n < HISTORY; n++) s.history[n] = replica[BLOCK+n];
+      st = s;
+      loop_st = ls;
+      block++;
+      blocks_run++;
+      return 1'b1;
+    endfunction
+
+    function bit check_update(bit [511:0] expected, bit [511:0] seen);
+      string names[$] = '{
+          "type",
+          "channel",
+          "generation",
+          "sample time",
+          "flags",
+          "new carrier word",
+          "new code rate",
+          "PLL discriminator",
+          "FLL discriminator",
+          "DLL discriminator",
+          "effective block"
+      };
+      int lows[$] = '{0, 8, 16, 64, 112, 128, 160, 192, 224, 256, 320};
+      int widths[$] = '{8, 8, 16, 48, 16, 32, 32, 32, 32, 32, 38};
+      return store.compare(expected, seen, names, lows, widths);
+    endfunction
+  endclass
+
+  // Register mirror, command checker, sequence checker and channel models
+  class ppy_model;
+    int num_channels;
+    int num_lanes;
+    ppy_model_store store;
+    ppy_model_loops loops;
+    ppy_model_channel channels[];
+
+    // register mirror
+    bit [1:0] ctrl;
+    bit [BOC_MASK_W-1:0] boc_mask;
+    int unsigned desc_cfg[NUM_DESCRIPTORS];
+    int unsigned desc_chip_rate[NUM_DESCRIPTORS];
+    int unsigned desc_if[NUM_DESCRIPTORS];
+    int unsigned desc_ratio[NUM_DESCRIPTORS];
+    int unsigned desc_subcarrier[NUM_DESCRIPTORS];
+    int unsigned cmd_args[NUM_ARGS];
+    int unsigned code_addr;
+    int unsigned code_data_lo;
+    int unsigned irq_mask;
+    longint unsigned ring_base;
+    int unsigned ring_size_log2;
+    int unsigned ring_read;
+    int unsigned ring_watermark;
+    bit ring_enable;
+    int unsigned snap_threshold;
+
+    // commands by ID
+    ppy_model_cmd commands[int unsigned];
+    int unsigned next_cmd_id;
+    int unsigned commands_pushed;
+    int unsigned acks_checked;
+
+    // command-order view of each channel for the acknowledgment checks
+    bit cmd_running[];
+    int unsigned cmd_len[];
+    int unsigned cmd_spc[];
+    bit cmd_recfg_since_trk[];
+    ppy_model_cmd cmd_last[];
+
+    // sequence numbers and counts
+    longint unsigned next_seq;
+    int unsigned records_checked;
+    int unsigned records_by_type[256];
+    int unsigned overflow_records;
+    int unsigned core_resets;
+    int unsigned fe_resets;
+
+    function new(int channel_count, int lane_count);
+      num_channels = channel_count;
+      num_lanes = lane_count;
+      store = new(num_channels);
+      loops = new(store);
+      channels = new[num_channels];
+      foreach (channels[c]) channels[c] = new(store, loops, c);
+      cmd_running = new[num_channels];
+      cmd_len = new[num_channels];
+      cmd_spc = new[num_channels];
+      cmd_recfg_since_trk = new[num_channels];
+      cmd_last = new[num_channels];
+      reset_state();
+    endfunction
+
+    function void set_verbose(bit verbose);
+      store.verbose = verbose;
+    endfunction
+
+    function void reset_state();
+      ctrl = '0;
+      boc_mask = '0;
+      foreach (desc_cfg[n]) begin
+        desc_cfg[n] = 0;
+        desc_chip_rate[n] = 0;
+        desc_if[n] = 0;
+        desc_ratio[n] = 0;
+        desc_subcarrier[n] = 0;
+      end
+      foreach (cmd_args[n]) cmd_args[n] = 0;
+      code_addr = 0;
+      code_data_lo = 0;
+      irq_mask = 0;
+      ring_base = 0;
+      ring_size_log2 = 4;
+      ring_read = 0;
+      ring_watermark = 0;
+      ring_enable = 1'b0;
+      snap_threshold = 0;
+      commands.delete();
+      next_cmd_id = 0;
+      next_seq = 0;
+      store.reset_samples();
+      store.dropped_allowance = 0;
+      foreach (channels[c]) begin
+        channels[c].reset();
+        cmd_running[c] = 1'b0;
+        cmd_len[c] = 0;
+        cmd_spc[c] = 0;
+        cmd_recfg_since_trk[c] = 1'b0;
+        cmd_last[c] = null;
+      end
+    endfunction
+
+    // Register mirror
+    function void write_register(int unsigned addr, int unsigned data);
+      if (addr >= ADDR_DESC_BASE && addr < ADDR_DESC_BASE + NUM_DESCRIPTORS * DESC_STRIDE) begin
+        int unsigned n = (addr - ADDR_DESC_BASE) / DESC_STRIDE;
+        case ((addr - ADDR_DESC_BASE) % DESC_STRIDE)
+          0: desc_cfg[n] = data & 32'h0000_133F;
+          4: desc_chip_rate[n] = data;
+          8: desc_if[n] = data;
+          12: desc_ratio[n] = data;
+          16: desc_subcarrier[n] = data;
+          default: ;
+        endcase
+        return;
+      end
+      if (addr >= ADDR_CMD_ARG0 && addr < ADDR_CMD_ARG0 + 4 * NUM_ARGS) begin
+        cmd_args[(addr-ADDR_CMD_ARG0)/4] = data;
+        return;
+      end
+      case (addr)
+        ADDR_CTRL: ctrl = data[1:0];
+        ADDR_IRQ_MASK: irq_mask = data & 32'h7F;
+        ADDR_RING_BASE_LO: if (!ring_enable) ring_base[31:0] = {data[31:6], 6'd0};
+        ADDR_RING_BASE_HI: if (!ring_enable) ring_base[39:32] = data[7:0];
+        ADDR_RING_SIZE_LOG2:
+        if (!ring_enable) ring_size_log2 = data[4:0] < 4 ? 4 : (data[4:0] > 20 ? 20 : data[4:0]);
+        ADDR_RING_READ: ring_read = data;
+        ADDR_RING_WATERMARK: ring_watermark = data;
+        ADDR_RING_CTRL: ring_enable = data[0];
+        ADDR_SNAP_THRESHOLD: snap_threshold = data[15:0];
+        ADDR_CODE_ADDR: code_addr = data & 32'h0001_1FFF;
+        ADDR_CODE_DATA_LO: code_data_lo = data;
+        ADDR_CODE_DATA_HI: begin
+          bit [63:0] word = {data, code_data_lo};
+          if (code_addr[16]) begin
+            if (code_addr[12:0] < SECONDARY_WORDS) store.secondary[code_addr[12:0]] = word;
+          end else store.primary[code_addr[12:0]] = word;
+          code_addr = {code_addr[16], 3'd0, 13'(code_addr[12:0] + 1)};
+        end
+        ADDR_BOC_MASK_LO: boc_mask[31:0] = data;
+        ADDR_BOC_MASK_HI: boc_mask[32] = data[0];
+        default: ;
+      endcase
+    endfunction
+
+    // Register value a read should return, for registers the model mirrors
+    function bit mirrored_read(int unsigned addr, output int unsigned data);
+      data = 0;
+      if (addr >= ADDR_DESC_BASE && addr < ADDR_DESC_BASE + NUM_DESCRIPTORS * DESC_STRIDE) begin
+        int unsigned n = (addr - ADDR_DESC_BASE) / DESC_STRIDE;
+        case ((addr - ADDR_DESC_BASE) % DESC_STRIDE)
+          0: data = desc_cfg[n];
+          4: data = desc_chip_rate[n];
+          8: data = desc_if[n];
+          12: data = desc_ratio[n];
+          16: data = desc_subcarrier[n];
+          default: data = 0;
+        endcase
+        return 1'b1;
+      end
+      if (addr >= ADDR_CMD_ARG0 && addr < ADDR_CMD_ARG0 + 4 * NUM_ARGS) begin
+        data = cmd_args[(addr-ADDR_CMD_ARG0)/4];
+        return 1'b1;
+      end
+      case (addr)
+        'h0000: data = 32'h5050_5942;
+        'h0004: data = 32'h0001_0000;
+        'h0008: data = {8'd0, 16'(num_lanes), 8'(num_channels)};
+        ADDR_CTRL: data = ctrl;
+        ADDR_IRQ_MASK: data = irq_mask;
+        ADDR_RING_BASE_LO: data = ring_base[31:0];
+        ADDR_RING_BASE_HI: data = ring_base[39:32];
+        ADDR_RING_SIZE_LOG2: data = ring_size_log2;
+        ADDR_RING_READ: data = ring_read;
+        ADDR_RING_WATERMARK: data = ring_watermark;
+        ADDR_RING_CTRL: data = ring_enable;
+        ADDR_SNAP_THRESHOLD: data = snap_threshold;
+        ADDR_CODE_ADDR: data = code_addr;
+        ADDR_CODE_DATA_LO: data = code_data_lo;
+        ADDR_BOC_MASK_LO: data = boc_mask[31:0];
+        ADDR_BOC_MASK_HI: data = boc_mask[32];
+        default: return 1'b0;
+      endcase
+      return 1'b1;
+    endfunction
+
+    // Ring address of record n
+    function longint unsigned ring_address(longint unsigned n);
+      return ring_base + 64 * (n % (64'd1 << ring_size_log2));
+    endfunction
+
+    function void push_sample(longint unsigned sample_time, bit [3:0] i_code, bit [3:0] q_code,
+                              bit gap);
+      store.push(sample_time, i_code, q_code, gap, ctrl[0]);
+    endfunction
+
+    function void push_command(int unsigned cmd_id, int unsigned opcode,
+                               int unsigned args[NUM_ARGS]);
+      ppy_model_cmd cmd = new();
+      int unsigned  desc;
+      if (cmd_id != next_cmd_id)
+        store.fail($sformatf("command pushed with ID %0d, %0d expected", cmd_id, next_cmd_id));
+      next_cmd_id = (cmd_id + 1) & 16'hFFFF;
+      commands_pushed++;
+      cmd.id = cmd_id;
+      cmd.opcode = opcode & 8'hFF;
+      cmd.args = args;
+      cmd.push_time = store.num_samples;
+      desc = args[0][10:8];
+      cmd.desc_cfg = desc_cfg[desc];
+      cmd.desc_chip_rate = desc_chip_rate[desc];
+      cmd.desc_if = desc_if[desc];
+      cmd.desc_ratio = desc_ratio[desc];
+      cmd.boc_mask = boc_mask;
+      cmd.update_records = ctrl[1];
+      if (commands.exists(cmd_id))
+        store.fail($sformatf("command ID %0d reused before its ACK", cmd_id));
+      commands[cmd_id] = cmd;
+
+      case (cmd.opcode)
+        OP_TRK, OP_RECFG, OP_STOP:
+        if (cmd.channel() < num_channels) channels[cmd.channel()].cmds.push_back(cmd);
+        OP_LATCH: foreach (channels[c]) channels[c].cmds.push_back(cmd);
+        default: ;
+      endcase
+    endfunction
+
+    function void core_reset();
+      foreach (channels[c]) channels[c].progress(1'b0);
+      core_resets++;
+      reset_state();
+    endfunction
+
+    function void fe_reset();
+      longint unsigned kept = (store.num_samples / BLOCK) * BLOCK;
+      fe_resets++;
+      store.num_samples = kept;
+      store.gap_blocks[kept/BLOCK] = 1'b1;
+    endfunction
+
+    // Statuses the specification allows for a command, by its ordered checks
+    function void allowed_statuses(ppy_model_cmd cmd, ref int unsigned allowed[$]);
+      int unsigned ch = cmd.channel();
+      allowed.delete();
+      case (cmd.opcode)
+        OP_TRK: begin
+          longint unsigned spc = cmd.desc_cfg[5:0];
+          longint unsigned len = cmd.args[1][13:0];
+          longint unsigned slot = cmd.args[0][23:16];
+          longint unsigned chip = cmd.args[2][31:18];
+          longint unsigned tcoh = cmd.args[5][7:0];
+          longint unsigned tcoh_samples = tcoh * len * spc;
+          longint signed rate = longint'({32'd0, cmd.desc_chip_rate}) +
+              ((longint'(signed'(cmd.args[3])) * longint'({32'd0, cmd.desc_ratio})) >>> 32);
+          bit early_ok = 1'b0;
+          bit early_bad = 1'b0;
+          if (ch >= num_channels) allowed.push_back(ACK_BAD_CHANNEL);
+          else if (spc == 0) allowed.push_back(ACK_BAD_DESCRIPTOR);
+          else if (cmd.args[0][11]) allowed.push_back(ACK_TAG_NOT_FOUND);
+          else if (len == 0 || slot * PRIMARY_SLOT_CHIPS + len > PRIMARY_BITS || chip >= len)
+            allowed.push_back(ACK_BAD_CODE);
+          else if (cmd.args[1][20:16] > cmd.args[1][28:24]) allowed.push_back(ACK_BAD_SPACING);
+          else if (tcoh == 0 || tcoh_samples > MAX_TCOH_SAMPLES) allowed.push_back(ACK_BAD_TCOH);
+          else if (bandwidth_too_high(cmd.args[5], tcoh_samples))
+            allowed.push_back(ACK_BAD_BANDWIDTH);
+          else if (rate < 1 || rate > 64'sh7FFF_FFFF) allowed.push_back(ACK_BAD_RATE);
+          else begin
+            // the start block is the hardware's choice, so a reference time
+            // near the limit may pass or fail
+            for (
+                longint unsigned b = first_block(cmd.push_time);
+                b <= must_block(cmd.ack_time) + 2;
+                b++
+            ) begin
+              longint unsigned delta = (BLOCK * b - longint'({32'd0, cmd.args[4]})) & 64'hFFFF_FFFF;
+              if (delta < 64'h8000_0000) early_ok = 1'b1;
+              else early_bad = 1'b1;
+            end
+            if (early_ok) allowed.push_back(ACK_OK);
+            if (early_bad) allowed.push_back(ACK_BAD_REF_TIME);
+          end
+        end
+
+        OP_RECFG: begin
+          longint unsigned tcoh = cmd.args[5][7:0];
+          longint unsigned tcoh_samples = ch < num_channels ? tcoh * cmd_len[ch] * cmd_spc[ch] : 0;
+          if (ch >= num_channels) allowed.push_back(ACK_BAD_CHANNEL);
+          else if (!cmd_running[ch]) allowed.push_back(ACK_BAD_STATE);
+          else if (cmd.args[1][20:16] > cmd.args[1][28:24]) allowed.push_back(ACK_BAD_SPACING);
+          else if (tcoh == 0 || tcoh_samples > MAX_TCOH_SAMPLES) allowed.push_back(ACK_BAD_TCOH);
+          else if (bandwidth_too_high(cmd.args[5], tcoh_samples))
+            allowed.push_back(ACK_BAD_BANDWIDTH);
+          else if (cmd.args[0][8]) allowed.push_back(ACK_NOT_WIPED);
+          else begin
+            allowed.push_back(ACK_OK);
+            if (cmd_recfg_since_trk[ch]) allowed.push_back(ACK_OK_REPLACED);
+          end
+        end
+
+        OP_STOP: begin
+          if (ch >= num_channels) allowed.push_back(ACK_BAD_CHANNEL);
+          else if (!cmd_running[ch]) allowed.push_back(ACK_BAD_STATE);
+          else allowed.push_back(ACK_OK);
+        end
+
+        OP_LATCH: allowed.push_back(ACK_OK);
+        OP_ACQ, OP_ABORT, OP_SYNC: allowed.push_back(ACK_UNSUPPORTED);
+        default: allowed.push_back(ACK_BAD_OPCODE);
+      endcase
+    endfunction
+
+    static function bit bandwidth_too_high(int unsigned arg5, longint unsigned tcoh_samples);
+      return longint'(arg5[15:8]) * tcoh_samples > MAX_BW_PRODUCT ||
+          longint'(arg5[23:16]) * tcoh_samples > MAX_BW_PRODUCT ||
+          longint'(arg5[31:24]) * tcoh_samples > MAX_BW_PRODUCT;
+    endfunction
+
+    function void check_ack(bit [511:0] rec);
+      int unsigned id = field(rec, 128, 16);
+      int unsigned opcode = field(rec, 144, 8);
+      int unsigned status = field(rec, 152, 8);
+      int unsigned channel = field(rec, 8, 8);
+      longint unsigned t = field(rec, 64, 48);
+      ppy_model_cmd cmd;
+      int unsigned allowed[$];
+      string allowed_text = "";
+      bit is_channel_cmd;
+
+      acks_checked++;
+      if (!commands.exists(id)) begin
+        store.fail($sformatf(
+                   "%s: ACK for command ID %0d, which was not pushed", record_name(rec), id));
+        return;
+      end
+      cmd = commands[id];
+      if (cmd.acked) begin
+        store.fail($sformatf("%s: second ACK for command ID %0d", record_name(rec), id));
+        return;
+      end
+      cmd.acked = 1'b1;
+      cmd.status = status;
+      cmd.ack_time = t;
+      cmd.ack_gen = field(rec, 16, 16);
+      cmd.start_block = field(rec, 192, 38);
+
+      if (opcode != cmd.opcode)
+        store.fail(
+            $sformatf(
+            "%s: opcode 0x%02x, command ID %0d was 0x%02x", record_name(rec), opcode, id, cmd.opcode
+            ));
+      if (t + TIME_SLACK < cmd.push_time || t > store.num_samples + TIME_SLACK)
+        store.fail($sformatf(
+                   "%s: acknowledged at %0d, pushed at %0d with %0d samples in",
+                   record_name(
+                       rec
+                   ),
+                   t,
+                   cmd.push_time,
+                   store.num_samples
+                   ));
+
+      // channel field
+      is_channel_cmd = cmd.opcode inside {OP_TRK, OP_RECFG, OP_STOP};
+      if (is_channel_cmd && channel != cmd.channel())
+        store.fail($sformatf(
+                   "%s: channel %0d, command names %0d", record_name(rec), channel, cmd.channel()));
+      if (cmd.opcode != OP_SYNC && !is_channel_cmd && channel != 0)
+        store.fail(
+            $sformatf(
+            "%s: channel %0d in the ACK of a command of no channel", record_name(rec), channel));
+
+      // status by the ordered checks
+      if (is_channel_cmd && cmd.channel() < num_channels) begin
+        ppy_model_cmd last = cmd_last[cmd.channel()];
+        if (last != null && !last.acked)
+            store.fail($sformatf("%s: ACK of command ID %0d came before that of ID %0d to the \
+same channel", record_name(rec), id, last.id));
+        cmd_last[cmd.channel()] = cmd;
+      end
+      allowed_statuses(cmd, allowed);
+      if (!(status inside {allowed})) begin
+        foreach (allowed[n]) allowed_text = {allowed_text, $sformatf(" 0x%02x", allowed[n])};
+        store.fail($sformatf(
+                   "%s: command ID %0d opcode 0x%02x status 0x%02x, expected%s",
+                   record_name(
+                       rec
+                   ),
+                   id,
+                   cmd.opcode,
+                   status,
+                   allowed_text
+                   ));
+      end
+
+      // start block of an accepted TRK
+      if (cmd.opcode == OP_TRK && cmd.accepted() && cmd.start_block < first_block(cmd.push_time))
+        store.fail($sformatf(
+                   "%s: TRK start block %0d began processing before the push at %0d",
+                   record_name(
+                       rec
+                   ),
+                   cmd.start_block,
+                   cmd.push_time
+                   ));
+
+      // command-order view of the channel
+      if (is_channel_cmd && cmd.channel() < num_channels && cmd.accepted()) begin
+        int unsigned ch = cmd.channel();
+        case (cmd.opcode)
+          OP_TRK: begin
+            cmd_running[ch] = 1'b1;
+            cmd_len[ch] = cmd.args[1][13:0];
+            cmd_spc[ch] = cmd.desc_cfg[5:0];
+            cmd_recfg_since_trk[ch] = 1'b0;
+          end
+          OP_STOP:  cmd_running[ch] = 1'b0;
+          OP_RECFG: cmd_recfg_since_trk[ch] = 1'b1;
+          default:  ;
+        endcase
+      end
+
+      if (cmd.opcode == OP_LATCH) foreach (channels[c]) channels[c].progress(1'b0);
+      else if (is_channel_cmd && cmd.channel() < num_channels)
+        channels[cmd.channel()].progress(1'b0);
+    endfunction
+
+    function void check_record(bit [511:0] record);
+      int unsigned rtype = field(record, 0, 8);
+      int unsigned channel = field(record, 8, 8);
+      longint unsigned seq = field(record, 32, 32);
+
+      records_checked++;
+      records_by_type[rtype]++;
+
+      // sequence numbers count every record accepted into the FIFO
+      if (seq != next_seq)
+        store.fail($sformatf("%s: sequence %0d expected", record_name(record), next_seq));
+      next_seq = (seq + 1) & 32'hFFFF_FFFF;
+
+      case (rtype)
+        REC_ACK: check_ack(record);
+        REC_DUMP, REC_UPDATE, REC_SWAP, REC_LATCH: begin
+          if (channel >= num_channels)
+            store.fail($sformatf("%s: channel out of range", record_name(record)));
+          else begin
+            if (field(record, 64, 48) > store.num_samples + TIME_SLACK)
+              store.fail($sformatf(
+                         "%s: sample time is ahead of the %0d samples sent",
+                         record_name(
+                             record
+                         ),
+                         store.num_samples
+                         ));
+            channels[channel].receive(record);
+            channels[channel].progress(1'b0);
+          end
+        end
+        REC_OVERFLOW: begin
+          overflow_records++;
+          store.dropped_allowance += field(record, 128, 32);
+        end
+        default:
+        store.fail($sformatf("%s: record type not produced by this release", record_name(record)));
+      endcase
+    endfunction
+
+    function void final_check();
+      store.final_phase = 1'b1;
+      foreach (channels[c]) channels[c].progress(1'b1);
+      foreach (commands[id])
+      if (!commands[id].acked)
+        store.fail($sformatf("command ID %0d opcode 0x%02x got no ACK", id, commands[id].opcode));
+      store.final_phase = 1'b0;
+    endfunction
+
+    function int unsigned error_count();
+      return store.errors;
+    endfunction
+
+    function void report();
+      int unsigned dumps = 0;
+      int unsigned unchecked = 0;
+      int unsigned swaps = 0;
+      int unsigned latches = 0;
+      int unsigned updates = 0;
+      int unsigned blocks = 0;
+      int unsigned tasks = 0;
+      int unsigned lost = 0;
+      foreach (channels[c]) begin
+        dumps += channels[c].dumps_checked;
+        unchecked += channels[c].dumps_unchecked;
+        swaps += channels[c].swaps_checked;
+        latches += channels[c].latches_checked;
+        updates += channels[c].updates_checked;
+        blocks += channels[c].blocks_run;
+        tasks += channels[c].tasks_started;
+        lost += channels[c].tasks_lost;
+      end
+      $display("ppy_model: totals since construction, %0d core resets", core_resets);
+      $display("ppy_model: %0d records in sequence, %0d ACKs checked against %0d commands",
+               records_checked, acks_checked, commands_pushed);
+      $display("ppy_model: %0d DUMPs bit-exact, %0d SWAPs, %0d LATCHes, %0d UPDATEs", dumps, swaps,
+               latches, updates);
+      $display("ppy_model: %0d channel blocks simulated over %0d samples, %0d tasks", blocks,
+               store.num_samples, tasks);
+      if (lost != 0 || unchecked != 0)
+          $display("ppy_model: %0d tasks left unchecked after words became unknown, %0d records \
+skipped", lost, unchecked);
+      if (overflow_records != 0)
+        $display(
+            "ppy_model: %0d OVERFLOW records, %0d drops not matched",
+            overflow_records,
+            store.dropped_allowance
+        );
+      if (loops.defined()) $display("ppy_model: loop model loaded from %s", loops.table_path);
+      else $display("ppy_model: no loop model, UPDATE records checked for header and block only");
+      $display("ppy_model: %0d errors", store.errors);
+    endfunction
+  endclass
+
+endpackage
