@@ -19,3 +19,4 @@ test-ingress-build:
 test-ingress: test-ingress-build
 	$(BUILD)/unit/ingress/Vppy_ingress_tb $(RUN_FLAGS) +verilator+seed+1
 	$(BUILD)/unit/ingress/Vppy_ingress_tb $(RUN_FLAGS) +verilator+seed+5
+include dv/unit/host/host.mk

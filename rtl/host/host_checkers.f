@@ -1,0 +1,2 @@
+ppy_host_checker.sv
+ppy_host_bind.sv

@@ -1,0 +1,203 @@
+// Protocol and invariant checks of the host unit, bound into ppy_host
+// The checker reads only the ID fields of the command and ack structs.
+// verilator lint_off UNUSEDSIGNAL
+module ppy_host_checker
+  import ppy_pkg::*;
+(
+    input logic core_clk,
+    input logic core_rst_n,
+
+    // Register port
+    input logic                   s_axil_awready,
+    input logic                   s_axil_wready,
+    input logic                   s_axil_bvalid,
+    input logic                   s_axil_bready,
+    input logic [            1:0] s_axil_bresp,
+    input logic                   s_axil_arready,
+    input logic                   s_axil_rvalid,
+    input logic                   s_axil_rready,
+    input logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic [            1:0] s_axil_rresp,
+
+    // Record master
+    input logic                  m_axi_awvalid,
+    input logic                  m_axi_awready,
+    input logic [  AXI_ID_W-1:0] m_axi_awid,
+    input logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic [           7:0] m_axi_awlen,
+    input logic                  m_axi_wvalid,
+    input logic                  m_axi_wready,
+    input logic [AXI_DATA_W-1:0] m_axi_wdata,
+    input logic                  m_axi_wlast,
+    input logic                  m_axi_bready,
+
+    // Internal handshakes
+    input logic                               regs_queue_push,
+    input logic                               queue_regs_full,
+    input logic                               dispatch_queue_pop,
+    input logic                               queue_dispatch_empty,
+    input logic                               host_mgr_cmd_valid,
+    input logic                               mgr_host_cmd_ready,
+    input cmd_t                               host_mgr_cmd,
+    input logic                               mgr_host_ack_valid,
+    input logic                               host_mgr_ack_ready,
+    input ack_t                               mgr_host_ack,
+    input logic                               dispatch_ack_valid,
+    input logic                               ack_dispatch_ready,
+    input ack_t                               dispatch_ack,
+    input logic                               ack_fifo_record_valid,
+    input logic                               fifo_ack_record_ready,
+    input logic [$clog2(RECORD_FIFO_DEPTH):0] fifo_level,
+    input logic                               writer_fifo_release,
+    input logic [                        2:0] writer_outstanding
+);
+
+  // Reset seen through a flop, which also keeps the checks off in the first
+  // clock after reset
+  logic in_reset_q;
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) in_reset_q <= 1'b1;
+    else in_reset_q <= 1'b0;
+  end
+
+  // Nothing ready or valid in reset
+  a_reset_quiet :
+  assert property (@(posedge core_clk) in_reset_q |->
+      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid
+      && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
+
+  // Slave responses hold until taken
+  a_b_stable :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+
+  a_r_stable :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+
+  // Master requests hold until taken
+  a_aw_stable :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ));
+
+  a_w_stable :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wlast
+  ));
+
+  a_aw_shape :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      m_axi_awvalid |-> m_axi_awid == '0 && m_axi_awlen == 8'(BURST_BEATS - 1)
+      && m_axi_awaddr[5:0] == '0);
+
+  // wlast exactly on the eighth beat
+  logic [2:0] beat_q;
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) beat_q <= '0;
+    else if (m_axi_wvalid && m_axi_wready) beat_q <= beat_q + 1'b1;
+  end
+
+  a_wlast_on_beat_8 :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      m_axi_wvalid |-> m_axi_wlast == (beat_q == 3'(BURST_BEATS - 1)));
+
+  // Outstanding bursts
+  a_outstanding_limit :
+  assert property (@(posedge core_clk) disable iff (in_reset_q) writer_outstanding <= 3'd4);
+
+  // Queue and FIFO bounds
+  a_queue_no_overflow :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      !(regs_queue_push && queue_regs_full));
+
+  a_queue_no_underflow :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      !(dispatch_queue_pop && queue_dispatch_empty));
+
+  a_fifo_no_overflow :
+  assert property (@(posedge core_clk) disable iff (in_reset_q) fifo_level <= ($clog2(
+      RECORD_FIFO_DEPTH
+  ) + 1)'(RECORD_FIFO_DEPTH));
+
+  a_fifo_no_underflow :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      !(writer_fifo_release && fifo_level == '0));
+
+  // Every command leaves the dispatcher once, in push order
+  logic mgr_handover;
+  logic local_handover;
+  logic [CMD_ID_W-1:0] expected_id_q;
+  logic [CMD_ID_W-1:0] handover_id;
+
+  assign mgr_handover = host_mgr_cmd_valid && mgr_host_cmd_ready;
+  assign local_handover = dispatch_ack_valid && ack_dispatch_ready;
+  assign handover_id = mgr_handover ? host_mgr_cmd.cmd_id : dispatch_ack.cmd_id;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) expected_id_q <= '0;
+    else if (mgr_handover || local_handover) expected_id_q <= expected_id_q + 1'b1;
+  end
+
+  a_one_handover :
+  assert property (@(posedge core_clk) disable iff (in_reset_q) !(mgr_handover && local_handover));
+
+  a_handover_in_order :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      mgr_handover || local_handover |-> handover_id == expected_id_q);
+
+  // The manager acknowledges only commands it holds, each once
+  localparam int TRACK = 64;
+  logic [TRACK-1:0] at_mgr_q;
+  logic [$clog2(TRACK)-1:0] sent_slot;
+  logic [$clog2(TRACK)-1:0] acked_slot;
+  logic mgr_ack_taken;
+
+  assign sent_slot = host_mgr_cmd.cmd_id[$clog2(TRACK)-1:0];
+  assign acked_slot = mgr_host_ack.cmd_id[$clog2(TRACK)-1:0];
+  assign mgr_ack_taken = mgr_host_ack_valid && host_mgr_ack_ready;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      at_mgr_q <= '0;
+    end else begin
+      if (mgr_ack_taken) at_mgr_q[acked_slot] <= 1'b0;
+      if (mgr_handover) at_mgr_q[sent_slot] <= 1'b1;
+    end
+  end
+
+  a_mgr_slot_free :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      mgr_handover |-> !at_mgr_q[sent_slot]);
+
+  a_mgr_ack_known :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      mgr_ack_taken |-> at_mgr_q[acked_slot]);
+
+  // Each acknowledgment taken becomes exactly one ACK record
+  int acks_in_former_q;
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      acks_in_former_q <= 0;
+    end else begin
+      acks_in_former_q <= acks_in_former_q + int'(mgr_ack_taken) + int'(local_handover)
+          - int'(ack_fifo_record_valid && fifo_ack_record_ready);
+    end
+  end
+
+  a_one_record_per_ack :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      acks_in_former_q == int'(ack_fifo_record_valid));
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL

@@ -1,0 +1,2 @@
+-F ingress/ingress_checkers.f
+-F host/host_checkers.f

@@ -1,0 +1,3 @@
+-F common/common.f
+-F ingress/ingress.f
+-F host/host.f
