@@ -96,8 +96,9 @@ block lasts 25 us, or 10,240 core clocks.
 A sample that the core could not take is dropped at the front end, and the
 next sample that does arrive is marked with a gap. Dropped samples take no
 sample time. A block that contains a gap, or follows a front-end reset, is
-a gap block, and the next dump of every channel that processes it carries
-the ``GAP`` flag.
+a gap block, and the first dump of every channel produced in or after a gap
+block carries the ``GAP`` flag. After a core reset the first block is a gap
+block when samples were dropped while the core was in reset.
 
 Tracking channels
 -----------------
@@ -139,9 +140,12 @@ I and Q, the wiped sample is
   wQ = Q · cos_table[i] - I · sin_table[i]
 
 Code. The code rate word is unsigned and below 2\ :sup:`31`. Once per sample
-f is increased by the rate. On a carry the chip index increments, the mask
+f is increased by the rate. The step from sample *k* to *k* + 1 uses the
+words in force at sample *k*, so the first sample of a block is reached with
+the previous block's words. On a carry the chip index increments, the mask
 index increments modulo 33, and when the chip index reaches len it returns
-to 0. A sample whose chip index returned to 0 in this step is a code epoch.
+to 0. A sample whose chip index returned to 0 in this step is a code epoch. The
+first sample of a channel is never an epoch, even at chip 0.
 At a code epoch the mask index is 0 and the secondary index increments,
 returning to 0 at the secondary length. A code epoch at which the secondary
 index returns to 0 is a secondary epoch. The secondary index is meaningful
@@ -171,7 +175,7 @@ block need replica samples up to 31 samples into block *b* + 1. These are
 extrapolated with block *b*'s words and with the settings in force at the
 block's last sample. The late taps at the start of block *b* use the replica
 samples of block *b* - 1 as that block generated them. When a channel starts,
-the 31 replica samples before its first sample are taken as 0.
+the 31 replica bits before its first sample are taken as 0 (chip value +1).
 
 Coherent intervals and dumps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -186,7 +190,8 @@ closing epoch, and its sample time is the closing epoch's. The next interval
 opens at the same epoch.
 
 A dump carries the carrier frequency and code rate words in force at the
-last sample of its interval. The dump of a channel belongs to the block that
+last sample of its interval. A swap at the first epoch of a channel, before
+any interval has opened, writes no dump. The dump of a channel belongs to the block that
 contains its closing epoch.
 
 NCO updates
@@ -206,9 +211,10 @@ RECFG writes the channel's shadow settings with an epoch condition, either
 the next code epoch or the next secondary epoch. The shadow applies at the
 first qualifying epoch sample of a block whose processing starts after the
 command was accepted by the channel. A second RECFG before the swap replaces
-the first, and its acknowledgment says so (``OK_REPLACED``). Every write of
-the shadow increments a 4-bit shadow version, and the swap record names the
-version applied.
+the first, and its acknowledgment says so (``OK_REPLACED``). Every accepted RECFG increments the channel's 4-bit shadow version, which
+starts at 0 after a core reset and is not changed by TRK or STOP, so the
+first RECFG writes version 1. The swap record names the version applied. A
+RECFG accepted between a TRK and its start block applies to the new task.
 
 At the swap epoch the running interval closes. If the epoch ends its last
 period it is a normal dump, otherwise the dump carries the ``TRUNCATED``
@@ -257,7 +263,10 @@ mask, the state at the first sample of the next block whose processing has
 not started when the command is accepted: carrier phase and cycle count,
 code chip and fraction, secondary index, the NCO words, the period count of
 the running interval and the generation. All latched channels refer to the
-same sample. Latching does not disturb accumulation.
+same sample. The state is the one before the latched sample is processed:
+the period count is the number of epochs since the running interval opened,
+not counting an epoch at the latched sample, and the generation is the one in
+force for the sample before it. Latching does not disturb accumulation.
 
 Loops
 ~~~~~
@@ -276,9 +285,13 @@ Commands
 Firmware writes the argument words ``CMD_ARG0`` to ``CMD_ARG5`` and then the
 opcode into ``CMD_PUSH``. The push copies the opcode and all six argument
 words into a 16-entry queue in one step and assigns the next command ID
-(16 bits, 0 after a core reset). A push into a full queue gets ``SLVERR``,
-is discarded and sets ``STATUS.QUEUE_OVERFLOW``. Argument registers keep
-their values after a push.
+(16 bits, 0 after a core reset). The dispatcher holds one more command while
+it is being checked and sent, so 17 pushes can be accepted before the first
+refusal. A push into a full queue gets ``SLVERR``, is discarded, takes no
+command ID and sets ``STATUS.QUEUE_OVERFLOW``. Argument registers keep
+their values after a push. A command uses the descriptor and BOC mask as
+they are when it leaves the queue, so firmware must not change a descriptor
+that a queued command names.
 
 The dispatcher takes commands from the queue in order, checks them and sends
 them to the channel manager or the search. It never waits on a busy search.
@@ -356,8 +369,8 @@ table (``TAG_NOT_FOUND``); code length 1 to 16,383, slot × 2,048 + length at
 most 524,288 and chip below length (``BAD_CODE``); d1 ≤ d2
 (``BAD_SPACING``); tcoh at least 1 and tcoh_samples = tcoh × len × samples
 per chip at most 4,092,000 (``BAD_TCOH``); each bandwidth × tcoh_samples at
-most 163,680,000 (``BAD_BANDWIDTH``); code rate between 1 and
-2\ :sup:`31` - 1 (``BAD_RATE``); Δ below 2\ :sup:`31` (``BAD_REF_TIME``).
+most 163,680,000 (``BAD_BANDWIDTH``); code rate, computed exactly
+without wrapping, between 1 and 2\ :sup:`31` - 1 (``BAD_RATE``); Δ below 2\ :sup:`31` (``BAD_REF_TIME``).
 The channel's code configuration takes the modulation from the descriptor,
 with the secondary code not wiped.
 
@@ -426,7 +439,10 @@ are, ACQ, ABORT and SYNC are acknowledged with ``UNSUPPORTED`` and change no
 state, and TRK with from_acq is rejected with ``TAG_NOT_FOUND`` because the
 result table is empty.
 
-An unknown opcode is acknowledged with ``BAD_OPCODE``.
+An unknown opcode, including 0, is acknowledged with ``BAD_OPCODE``. The
+acknowledgment of a command that no channel executed (an unknown opcode,
+``BAD_CHANNEL``, ``BAD_DESCRIPTOR``, ``UNSUPPORTED``) carries generation 0,
+and channel ARG0[5:0] for TRK, RECFG, STOP and SYNC and 0 otherwise.
 
 Records and the ring
 --------------------
@@ -456,7 +472,7 @@ Every record is 64 bytes, written as one burst of eight 64-bit beats.
      - sample time
    * - 1
      - 63:48
-     - flags: 0 first of generation, 1 truncated, 2 gap, 3 wiped, 4 first of task
+     - flags: 0 first of generation, 1 truncated, 2 gap, 3 wiped, 4 first of task, 5 loop skipped
    * - 2 to 7
      - 63:0
      - payload
@@ -475,7 +491,7 @@ number.
      - Payload
    * - ACK (0x01)
      - sample time when acknowledged
-     - beat 2: cmd ID 15:0, opcode 23:16, status 31:24; beat 3: start block 37:0 (TRK)
+     - beat 2: cmd ID 15:0, opcode 23:16, status 31:24, detail 47:32 (0 in this release); beat 3: start block 37:0 (TRK accepted, else 0)
    * - DUMP (0x02)
      - closing epoch
      - beats 2 to 6: very early, early, prompt, late, very late, each I in 31:0 and Q in 63:32; beat 7: carrier word 31:0, code rate 63:32
@@ -493,6 +509,9 @@ number.
      - beat 2: records dropped since the previous overflow record
 
 UPDATE records are written only when ``CTRL.UPDATE_RECORDS`` is set. The
+loops write the DUMP record and, unless the dump is truncated, the UPDATE
+record of every dump they receive, also after the channel has been re-tasked
+or stopped. The
 ACK of a command carries the channel and the generation after the command.
 The SWAP record and the first dump after it carry the new generation, with
 the first dump flagged first of generation.
@@ -510,25 +529,33 @@ the interconnect, so firmware never sees a slot before its data is in DRAM.
 
 The writer issues record *n* only while *n* - ``RING_READ`` is below the
 ring size. While the ring is full it waits, records collect in the 64-entry
-FIFO, and when that is also full new records are dropped and counted. When
-the next record after a drop is written, an OVERFLOW record with the count
-is written first.
+FIFO, and when that is also full new records are dropped and counted. When a
+FIFO entry is free again after a drop, an OVERFLOW record with the count
+takes it ahead of every source, with its own sequence number and the sample
+time at which it entered the FIFO. Records already in the FIFO are written
+before it.
 
 An error response (SLVERR or DECERR) stops the writer and clears
 ``RING_CTRL.ENABLE``. Records whose writes were outstanding are counted as
-dropped, ``RING_DONE`` stays at the last record acknowledged in order, and
+dropped and reported by an OVERFLOW record, ``RING_DONE`` stays at the last record acknowledged in order, and
 ``STATUS.WRITE_ERROR`` and ``IRQ_STATUS.WRITE_ERROR`` are set. When firmware
 sets ``RING_CTRL.ENABLE`` again the writer continues at slot ``RING_DONE``.
-``RING_BASE`` and ``RING_SIZE_LOG2`` are only written while the writer is
-disabled. Writes while it is enabled are ignored.
+``RING_BASE`` and ``RING_SIZE_LOG2`` are only written while
+``RING_CTRL.ENABLE`` and ``STATUS.WRITER_RUNNING`` are both clear, and
+writes at other times are ignored. ``WRITER_RUNNING`` is set while the
+writer is enabled, has a burst outstanding, or drains after an error. An
+error response in the same clock as a write that sets ``ENABLE`` wins. EXOKAY
+is taken as OKAY.
 
 Register map
 ------------
 
-Registers are 32 bits at word-aligned byte addresses. An access to an
-address not in the table gets ``SLVERR`` and reads as 0. Reserved bits read
-as 0 and ignore writes. A read and a write in the same cycle are both
-served, the write first.
+Registers are 32 bits at word-aligned byte addresses, and address bits 1:0
+are ignored. An access to an address not in the table gets ``SLVERR`` and
+reads as 0. Reserved bits read as 0 and ignore writes. Write strobes select
+the bytes written in RW registers and W1C bits. ``CMD_PUSH`` and
+``CODE_DATA_HI`` act on any write whatever its strobes. A read that meets a
+write in the same clock is served after it and returns the written value.
 
 .. list-table::
    :header-rows: 1
@@ -596,7 +623,7 @@ served, the write first.
    * - 0x0068
      - ``RING_SIZE_LOG2``
      - RW
-     - 4:0, 4 to 20 (other values are taken as the nearest)
+     - 4:0, 4 to 20 (other values are stored as the nearest)
    * - 0x006C
      - ``RING_DONE``
      - RO
@@ -608,7 +635,7 @@ served, the write first.
    * - 0x0074
      - ``RING_WATERMARK``
      - RW
-     - 0 disables; otherwise ``RING_WATERMARK`` is raised when ``RING_DONE`` - ``RING_READ`` reaches it
+     - 0 disables; otherwise ``IRQ_STATUS.RING_WATERMARK`` is set on every acknowledged record that leaves ``RING_DONE`` - ``RING_READ`` at or above it
    * - 0x0078
      - ``DROP_COUNT``
      - RO
@@ -668,7 +695,8 @@ word *s* × 32 + *j* / 64. Secondary bit *j* of slot *s* is bit *j* mod 64 of
 secondary word *s* × 2 + *j* / 64.
 
 ``IRQ_STATUS`` bits are set by events and cleared by writing 1. An event in
-the same cycle as the clearing write leaves the bit set.
+the same cycle as the clearing write leaves the bit set. ``irq`` follows
+its status bits one clock later.
 
 Snapshot writer
 ---------------
@@ -705,7 +733,9 @@ sequence numbers restart at 0. The front end sees a full FIFO and drops
 samples while the core is in reset. No AXI channel is ready and no AXI
 master request is valid while ``core_rst_n`` is low, and no burst or
 response is left half done because ``core_rst_n`` is ARESETn of both ports.
-The first access in the cycle after ``core_rst_n`` rises is served normally.
+An access may start in the first cycle after ``core_rst_n`` rises. It is
+served normally, and the ready signals answer it at the earliest one clock
+later.
 
 Loop arithmetic
 ---------------
