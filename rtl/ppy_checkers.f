@@ -1,2 +1,3 @@
 -F ingress/ingress_checkers.f
 -F host/host_checkers.f
+-F code_mem/code_mem_checkers.f

@@ -1,3 +1,4 @@
 -F common/common.f
 -F ingress/ingress.f
 -F host/host.f
+-F code_mem/code_mem.f

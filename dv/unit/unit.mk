@@ -20,3 +20,11 @@ test-ingress: test-ingress-build
 	$(BUILD)/unit/ingress/Vppy_ingress_tb $(RUN_FLAGS) +verilator+seed+1
 	$(BUILD)/unit/ingress/Vppy_ingress_tb $(RUN_FLAGS) +verilator+seed+5
 include dv/unit/host/host.mk
+
+# Code memory
+test-code-mem-build:
+	$(call unit_build,code_mem,ppy_code_mem_tb,$(COMMON_F) -F $(RTL)/code_mem/code_mem.f -F $(RTL)/code_mem/code_mem_checkers.f dv/unit/code_mem/ppy_code_mem_tb.sv)
+
+test-code-mem: test-code-mem-build
+	$(BUILD)/unit/code_mem/Vppy_code_mem_tb $(RUN_FLAGS) +verilator+seed+1
+	$(BUILD)/unit/code_mem/Vppy_code_mem_tb $(RUN_FLAGS) +verilator+seed+7

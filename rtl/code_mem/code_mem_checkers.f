@@ -1,0 +1,2 @@
+ppy_code_streamer_checker.sv
+ppy_code_mem_checker.sv
