@@ -740,4 +740,379 @@ later.
 Loop arithmetic
 ---------------
 
-The exact loop arithmetic is defined in this section.
+The loops unit turns every dump into new carrier and code NCO words. It
+measures three discriminators on the dump's sums, derives the loop gains from
+the dump's bandwidths and T, and advances a per-channel filter state. This
+section defines that arithmetic bit-exactly. Everything is integer, and every
+rounding is stated.
+
+Notation. ``a >>> k`` is an arithmetic shift right (floor of a / 2\ :sup:`k`),
+``a << k`` a shift left, ``bitlen(v)`` the number of bits of the unsigned value
+*v* (0 for 0), and ``clamp(v, lo, hi)`` saturation. Widths are given as
+s\ *n* (two's complement) or u\ *n*. Unless a width is stated, values are exact
+integers.
+
+Inputs
+~~~~~~
+
+A dump supplies the fields below. The very early and very late sums are
+recorded but not used by the loops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Use
+   * - ``sums[TAP_E]``, ``sums[TAP_P]``, ``sums[TAP_L]``
+     - early, prompt and late sums E, P, L, each s32 I and Q
+   * - ``carrier_freq``, ``code_rate``
+     - NCO words in force for the interval, used to reseed the state
+   * - ``loop.pll_bw``, ``loop.fll_bw``, ``loop.dll_bw``
+     - bandwidths *bw* in units of 0.125 Hz (u8)
+   * - ``loop.tcoh_samples``
+     - interval length *N* in samples (u23), so T = *N* / 40.92 MHz
+   * - ``carrier_ratio``
+     - chips per carrier cycle × 2\ :sup:`32` (u32)
+   * - ``flags``
+     - ``FIRST_OF_TASK``, ``FIRST_OF_GEN``, ``TRUNCATED``, ``WIPED``
+   * - ``channel``, ``task_id``, ``generation``, ``epoch_time``
+     - addressing and the record headers
+
+Channel state
+~~~~~~~~~~~~~
+
+Each channel keeps the state below. Frequency values carry 32 fraction bits
+below the NCO word's LSB, so the word is bits 63:32 of the state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Width
+     - Meaning
+   * - *F*
+     - s64
+     - carrier frequency integrator, cycles per sample × 2\ :sup:`64`
+   * - *R*
+     - s64
+     - carrier frequency rate, change of *F* per update, same unit
+   * - *C*
+     - s64
+     - code rate integrator, chips per sample × 2\ :sup:`64`, including carrier aiding
+   * - *W*\ :sub:`prev`
+     - u32
+     - the carrier word last written (or seeded)
+   * - *H*\ :sub:`I`, *H*\ :sub:`Q`
+     - s16 each
+     - normalized prompt of the last update, for the FLL
+   * - *H*\ :sub:`valid`
+     - 1
+     - *H* holds a prompt of the running task
+   * - *task*
+     - u8
+     - task of the state
+   * - *valid*
+     - 1
+     - state written since core reset
+
+All state additions wrap modulo 2\ :sup:`64`.
+
+Order of operations
+~~~~~~~~~~~~~~~~~~~
+
+Dumps are processed in arrival order. For each dump:
+
+1. A DUMP record is written.
+2. If ``TRUNCATED`` is set the dump is finished. No state changes, no NCO
+   update and no UPDATE record are produced, and the DUMP record carries
+   ``LOOP_SKIPPED`` (flag bit 5).
+3. The state is reseeded when ``FIRST_OF_TASK`` is set, *valid* is 0, or
+   *task* differs from the dump's ``task_id``:
+   *F* = sext(``carrier_freq``) << 32, *R* = 0, *C* = ``code_rate`` << 32,
+   *W*\ :sub:`prev` = ``carrier_freq`` and *H*\ :sub:`valid` = 0. The update
+   then proceeds on the reseeded state.
+4. The discriminators, gains and filter below are computed, the state is
+   written back with *task* = ``task_id``, *valid* = 1 and
+   *H*\ :sub:`valid` = 1, and the NCO update and (with
+   ``CTRL.UPDATE_RECORDS``) an UPDATE record are produced.
+
+Note that a truncated dump of a new task leaves the old state in place, and
+the task check in step 3 reseeds it on the next dump.
+
+Vector normalization
+~~~~~~~~~~~~~~~~~~~~
+
+Sums are scaled to 16 bits before the CORDIC. For a set of signed values
+*v*\ :sub:`k` let *n* = bitlen(max\ :sub:`k` \|\ *v*\ :sub:`k`\ \|) and
+*s* = *n* - 15. Every value is scaled by the same shift::
+
+  v' = v >>> s      (s > 0)
+  v' = v << -s      (s <= 0)
+
+which gives s16 values with the largest magnitude in [2\ :sup:`14`, 2\ :sup:`15`]
+(all zero when every input is 0). Three sets are normalized: the prompt
+(P\ :sub:`I`, P\ :sub:`Q`) giving P', the four values of E and L together
+giving E' and L', and the FLL pair (*cross*, *dot*).
+
+CORDIC
+~~~~~~
+
+One CORDIC serves all discriminators. It has 16 iterations, *i* = 0 to 15.
+*x* and *y* are s20, *z* is u20 modulo 2\ :sup:`20`. The CORDIC gain
+(about 1.6468) is not removed, because angles do not depend on it and the two
+envelopes only enter a ratio.
+
+Vectoring. The inputs are a normalized pair (a', b'), and
+*x* = 4a', *y* = 4b', *z* = 0. If *x* < 0 the vector is rotated by half a
+cycle: *x* = -*x*, *y* = -*y*, and *z* = 2\ :sup:`19` in four-quadrant mode
+or *z* = 0 in two-quadrant mode. Then for every *i*, with *x* and *y* the
+values before the step::
+
+  y >= 0:  x += y >>> i,  y -= x >>> i,  z += A[i]
+  y <  0:  x -= y >>> i,  y += x >>> i,  z -= A[i]
+
+The angle is ((*z* + 8) mod 2\ :sup:`20`) >>> 4 read as s16, in units of
+2\ :sup:`-16` cycle. The magnitude is the final *x* (u19). The angle table
+is round(atan(2\ :sup:`-i`) / 2π × 2\ :sup:`20`):
+
+.. list-table::
+   :header-rows: 1
+
+   * - *i*
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - A[*i*]
+     - 131072
+     - 77376
+     - 40884
+     - 20753
+     - 10417
+     - 5213
+     - 2607
+     - 1304
+   * - *i*
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - A[*i*]
+     - 652
+     - 326
+     - 163
+     - 81
+     - 41
+     - 20
+     - 10
+     - 5
+
+Linear (division). The inputs are the envelopes *m*\ :sub:`E` and
+*m*\ :sub:`L`. With *X* = *m*\ :sub:`E` + *m*\ :sub:`L` and
+*Y* = *m*\ :sub:`E` - *m*\ :sub:`L`, the start is *x* = *X* >> 1,
+*y* = *Y* >>> 1, *z* = 0, and for every *i*::
+
+  y >= 0:  y -= x >> i,  z += 2^(18-i)
+  y <  0:  y += x >> i,  z -= 2^(18-i)
+
+The quotient is clamp((*z* + 4) >>> 3, -32768, 32767), about
+2\ :sup:`15` · *Y* / *X*. When *X* = 0 the quotient is 0.
+
+Discriminators
+~~~~~~~~~~~~~~
+
+All three are s16. The UPDATE record carries them sign-extended to 32 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Discriminator
+     - Definition
+     - Unit
+   * - PLL, *e*\ :sub:`p`
+     - angle of vectoring on P', four-quadrant when ``WIPED`` is set, else two-quadrant (Costas, within ±1/4 cycle)
+     - 2\ :sup:`-16` cycle
+   * - FLL, *e*\ :sub:`f`
+     - angle of vectoring on the normalized (*cross*, *dot*) as (b, a), four-quadrant when ``WIPED`` is set, else two-quadrant
+     - 2\ :sup:`-16` cycle per interval
+   * - DLL, *e*\ :sub:`d`
+     - quotient of the linear CORDIC on the magnitudes of E' and L'
+     - 2\ :sup:`-16` chip
+
+The FLL uses the current prompt P' and the stored one *H*::
+
+  dot   = P'_I · H_I + P'_Q · H_Q
+  cross = P'_Q · H_I - P'_I · H_Q
+
+*e*\ :sub:`f` is 0 when *H*\ :sub:`valid` is 0 (after a reseed) or the dump
+carries ``FIRST_OF_GEN``, because the previous prompt then belongs to an
+interval of another length or is not adjacent.
+
+The DLL quotient is (\|E\| - \|L\|) / (\|E\| + \|L\|) in Q15, which read in
+units of 2\ :sup:`-16` chip is half the normalized envelope difference. This
+equals the code error for early and late taps one chip apart. With taps
+closer together the discriminator slope is lower by the factor
+1 / (2 - 2Δ), where Δ is the early spacing in chips.
+
+Gains
+~~~~~
+
+Gains are pseudo-floating values (*m*, *e*) with value *m* · 2\ :sup:`e`, a
+u16 mantissa and an s10 exponent. The conversion and the product are:
+
+* norm(*v*) for unsigned *v*: (0, 0) for *v* = 0, else with
+  *n* = bitlen(*v*), *m* = *v* >> (*n* - 16) when *n* ≥ 16 or
+  *v* << (16 - *n*) otherwise, and *e* = *n* - 16.
+* (*m*\ :sub:`a`, *e*\ :sub:`a`) ⊗ (*m*\ :sub:`b`, *e*\ :sub:`b`): with
+  *p* = *m*\ :sub:`a` · *m*\ :sub:`b`, the result is
+  (*p* >> 16, *e*\ :sub:`a` + *e*\ :sub:`b` + 16) when *p* ≥ 2\ :sup:`31`,
+  else ((*p* >> 15) mod 2\ :sup:`16`, *e*\ :sub:`a` + *e*\ :sub:`b` + 15).
+
+With U = (53740, -44), which is 1 / (8 × 40.92 MHz) in the units of *bw*,
+each loop computes Bn/f\ :sub:`s` and Bn·T as::
+
+  u  = norm(bw) ⊗ U
+  x  = u ⊗ norm(N)
+  ux = u ⊗ x
+
+The table row is *j* = min(256, ((*m*\ :sub:`x` >> -(*e*\ :sub:`x` + 10)) + 1) >> 1),
+which is Bn·T × 512 rounded, and *j* = 256 when *e*\ :sub:`x` + 10 ≥ 0. The
+gains are then:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - Gains
+   * - PLL (third order, *bw* = ``pll_bw``)
+     - *g*\ :sub:`1` = P1[*j*] ⊗ u, *g*\ :sub:`2` = P2[*j*] ⊗ ux, *g*\ :sub:`3` = P3[*j*] ⊗ (ux ⊗ x)
+   * - FLL (second order, *bw* = ``fll_bw``)
+     - *h*\ :sub:`1` = S1[*j*] ⊗ u, *h*\ :sub:`2` = S2[*j*] ⊗ ux
+   * - DLL (second order, *bw* = ``dll_bw``)
+     - *k*\ :sub:`1` = S1[*j*] ⊗ u, *k*\ :sub:`2` = S2[*j*] ⊗ ux
+
+Each loop uses its own *u*, *x* and *j*. A bandwidth of 0 gives zero gains,
+so ``fll_bw`` = 0 turns the FLL off.
+
+A gain multiplies a discriminator *d* (s16) in state units as::
+
+  T(d, (m, e)) = (d · m) << k       (k = e + 48 >= 0, modulo 2^64)
+  T(d, (m, e)) = (d · m) >>> -k     (k < 0)
+
+The correction table
+~~~~~~~~~~~~~~~~~~~~
+
+The table gives, for Bn·T = *j* / 512, the discrete-time gains *K*\ :sub:`i`
+divided by (Bn·T)\ :sup:`i`, so that *g*\ :sub:`i` = *K*\ :sub:`i` / *N*.
+They start from the continuous-time designs (third order: *K*\ :sub:`1` =
+2.4 ω\ :sub:`0`\ T, *K*\ :sub:`2` = 1.1 (ω\ :sub:`0`\ T)\ :sup:`2`,
+*K*\ :sub:`3` = (ω\ :sub:`0`\ T)\ :sup:`3`, ω\ :sub:`0` = Bn / 0.7845; second
+order: *K*\ :sub:`1` = 1.414 ω\ :sub:`0`\ T, *K*\ :sub:`2` =
+(ω\ :sub:`0`\ T)\ :sup:`2`, ω\ :sub:`0` = Bn / 0.53). For each row, ω\ :sub:`0`
+is scaled by the factor that makes the noise bandwidth of the discrete loop
+below equal to Bn, found by bisection. Row 0 holds the continuous-time values.
+
+The discrete loop is the filter of the next section with the NCO word taking
+effect at the first sample of the next interval. The discriminator sees the
+mean phase error over the interval, so with φ\ :sub:`k` the NCO phase at the
+start of interval *k* and *W*\ :sub:`k` its cycles in the interval, the loop
+output is φ\ :sub:`k` + *W*\ :sub:`k` / 2, and Bn·T = ½ Σ *h*\ :sub:`n`\ :sup:`2`
+for the impulse response *h* from discriminator noise to that output. The
+FLL, which sees the difference of successive mean phases, has the same
+response as the second-order phase loop and shares its columns.
+
+Without the correction the third-order loop of this model has 1.75 times the
+commanded noise bandwidth at Bn·T = 0.2 and is unstable at 0.5.
+
+Each entry is (*m*, *e*) with *m* in [2\ :sup:`15`, 2\ :sup:`16`) and is
+round(*c* · 2\ :sup:`-e`). The generator ``dv/unit/loops/gen_gain_table.py``
+writes the table below and the ROM.
+
+.. csv-table:: Gain table (generated)
+   :file: ../dv/unit/loops/loop_gain_table.csv
+   :header-rows: 1
+
+Filter update
+~~~~~~~~~~~~~
+
+With the state after any reseed::
+
+  R'  = R + T(e_p, g3) + T(e_f, h2)
+  F'  = F + T(e_p, g2) + T(e_f, h1) + R'
+  Wc  = ((F' + T(e_p, g1)) >>> 32) mod 2^32           new carrier word
+  dW  = (Wc - W_prev) mod 2^32, read as s32
+  C'  = C + T(e_d, k2) + dW · carrier_ratio            (s32 times u32)
+  Wr  = clamp((C' + T(e_d, k1)) >>> 32, 1, 2^31 - 1)  new code rate word
+
+The state becomes *R*', *F*', *C*', *W*\ :sub:`prev` = *W*\ :sub:`c` and
+*H* = P'. Truncation happens only where the words are formed. Because *C*
+accumulates the carrier word changes times the ratio, the code rate follows
+the carrier as ``carrier_ratio`` · carrier word, as TRK sets it up.
+
+Outputs
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Fields
+   * - NCO update
+     - ``carrier_freq`` = *W*\ :sub:`c`, ``code_rate`` = *W*\ :sub:`r`, ``dump_block`` = ``epoch_time`` >> 10, ``task_id`` and ``channel`` of the dump
+   * - DUMP record
+     - header with the dump's channel, generation, ``epoch_time`` and flags (plus ``LOOP_SKIPPED`` when truncated), payload as in Records
+   * - UPDATE record
+     - header as the DUMP record, beat 2 *W*\ :sub:`c` and *W*\ :sub:`r`, beat 3 *e*\ :sub:`p` and *e*\ :sub:`f`, beat 4 *e*\ :sub:`d`, beat 5 ``dump_block`` + 1
+
+The DUMP record of a dump is always written before its UPDATE record.
+
+Example
+~~~~~~~
+
+A 10 Hz PLL at T = 1 ms has *bw* = 80 and *N* = 40,920. Then
+u = (33587, -37) ≈ 2.444 × 10\ :sup:`-7`, x = (41942, -22) ≈ 0.0100 and
+*j* = 5. A constant phase error of 0.1 rad is *e*\ :sub:`p` = 1043. The
+first update adds T(*e*\ :sub:`p`, *g*\ :sub:`3`) = 13,998,103 state units
+(0.0033 word LSB) to *R*, and T(*e*\ :sub:`p`, *g*\ :sub:`2`) =
+1,232,275,296 (0.29 word LSB) plus the new *R* to *F*. Both integrators move
+although neither increment reaches one LSB of the word.
+
+Measured loop behaviour
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The noise bandwidth is measured on the RTL in closed loop. The testbench
+feeds the first dump of a task with a phase (or code) error impulse of
+0.4 cycle (or chip), then closes the loop with an ideal NCO that applies each
+update from the start of the next interval, and takes Bn·T as
+½ Σ (p\ :sub:`k` / 0.4)\ :sup:`2`, where p\ :sub:`k` is the mean NCO phase
+offset in interval *k*. The impulse is large so that the truncation of the
+NCO words stays small against the response. The Bn·T = 0.01 point uses
+10 Hz at T = 1 ms, and the others use T = 20 ms. The figures below are from
+``make loops-unit``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Target
+     - Measured
+   * - PLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5
+     - within 3% of Bn
+     - 0.982, 0.999, 0.999 of Bn
+   * - DLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5
+     - within 3% of Bn
+     - 0.981, 1.000, 0.999 of Bn
+   * - Carrier word change over 49 updates of a held 0.1 rad error at 10 Hz, 1 ms
+     - 18.2 LSB ± 1.5 (from the example above)
+     - 18 LSB
+   * - PLL phase-error variance, wiped pilot, T = 20 ms, 10 Hz, 25 and 30 dB-Hz
+     - within 15% of (Bn / (C/N0)) · (1 + 1 / (2 · T · C/N0))
+     - not yet measured

@@ -1,3 +1,4 @@
 -F ingress/ingress_checkers.f
 -F host/host_checkers.f
 -F code_mem/code_mem_checkers.f
+-F loops/loops_checkers.f

@@ -2,3 +2,4 @@
 -F ingress/ingress.f
 -F host/host.f
 -F code_mem/code_mem.f
+-F loops/loops.f

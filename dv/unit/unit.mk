@@ -28,3 +28,11 @@ test-code-mem-build:
 test-code-mem: test-code-mem-build
 	$(BUILD)/unit/code_mem/Vppy_code_mem_tb $(RUN_FLAGS) +verilator+seed+1
 	$(BUILD)/unit/code_mem/Vppy_code_mem_tb $(RUN_FLAGS) +verilator+seed+7
+
+# Loops, against the C++ reference of the loop arithmetic
+test-loops-build:
+	$(call unit_build,loops,tb_loops,$(COMMON_F) -F $(RTL)/loops/loops.f -F $(RTL)/loops/loops_checkers.f dv/unit/loops/tb_loops.sv dv/unit/loops/loops_model.cpp)
+
+test-loops: test-loops-build
+	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv
+	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+4 +table=dv/unit/loops/loop_gain_table.csv

@@ -1,0 +1,261 @@
+// Reference model of the loop arithmetic, written from the loop arithmetic section of the specification
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <vector>
+
+namespace {
+
+struct Pf {
+    uint32_t m;
+    int e;
+};
+
+struct State {
+    int64_t freq = 0;
+    int64_t rate = 0;
+    int64_t code = 0;
+    uint32_t last_carrier = 0;
+    int16_t history_i = 0;
+    int16_t history_q = 0;
+    bool history_valid = false;
+    uint8_t task = 0;
+    bool valid = false;
+};
+
+constexpr int ROWS = 257;
+Pf table_coeffs[ROWS][5];
+bool table_loaded = false;
+std::map<int, State> states;
+
+const int64_t ATAN[16] = {131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
+                          652,    326,   163,   81,    41,    20,    10,   5};
+
+int bitlen(uint64_t v) {
+    int n = 0;
+    while (v) {
+        n++;
+        v >>= 1;
+    }
+    return n;
+}
+
+int64_t asr(int64_t v, int k) { return v >> k; }  // arithmetic on gcc
+
+// Normalization of a set of values to s16 with one shared shift
+void normalize(const int64_t *in, int count, int16_t *out) {
+    uint64_t max = 0;
+    for (int k = 0; k < count; k++) {
+        uint64_t a = in[k] < 0 ? uint64_t(-in[k]) : uint64_t(in[k]);
+        if (a > max) max = a;
+    }
+    int s = bitlen(max) - 15;
+    for (int k = 0; k < count; k++) {
+        int64_t v = s > 0 ? asr(in[k], s) : in[k] * (int64_t(1) << -s);
+        out[k] = int16_t(v);
+    }
+}
+
+int32_t wrap20(int64_t v) { return int32_t(v & 0xfffff); }
+
+// Vectoring: returns angle (2^-16 cycle) and magnitude
+void vector(int16_t a, int16_t b, bool four_quadrant, int16_t *angle, int32_t *magnitude) {
+    int64_t x = 4 * int64_t(a), y = 4 * int64_t(b), z = 0;
+    if (x < 0) {
+        x = -x;
+        y = -y;
+        z = four_quadrant ? (1 << 19) : 0;
+    }
+    for (int i = 0; i < 16; i++) {
+        int64_t xs = asr(x, i), ys = asr(y, i);
+        if (y >= 0) {
+            x = x + ys;
+            y = y - xs;
+            z = z + ATAN[i];
+        } else {
+            x = x - ys;
+            y = y + xs;
+            z = z - ATAN[i];
+        }
+    }
+    uint32_t zr = uint32_t(wrap20(z + 8));
+    *angle = int16_t(uint16_t(zr >> 4));
+    *magnitude = int32_t(x);
+}
+
+int16_t divide(int32_t mag_e, int32_t mag_l) {
+    int64_t big_x = int64_t(mag_e) + mag_l, big_y = int64_t(mag_e) - mag_l;
+    if (big_x == 0) return 0;
+    int64_t x = big_x >> 1, y = asr(big_y, 1), z = 0;
+    for (int i = 0; i < 16; i++) {
+        if (y >= 0) {
+            y -= x >> i;
+            z += int64_t(1) << (18 - i);
+        } else {
+            y += x >> i;
+            z -= int64_t(1) << (18 - i);
+        }
+    }
+    int64_t q = asr(z + 4, 3);
+    if (q > 32767) q = 32767;
+    if (q < -32768) q = -32768;
+    return int16_t(q);
+}
+
+Pf norm(uint64_t v) {
+    if (v == 0) return {0, 0};
+    int n = bitlen(v);
+    uint32_t m = n >= 16 ? uint32_t(v >> (n - 16)) : uint32_t(v << (16 - n));
+    return {m, n - 16};
+}
+
+Pf mul(Pf a, Pf b) {
+    uint64_t p = uint64_t(a.m) * b.m;
+    if (p >= (uint64_t(1) << 31)) return {uint32_t(p >> 16), a.e + b.e + 16};
+    return {uint32_t((p >> 15) & 0xffff), a.e + b.e + 15};
+}
+
+int row(Pf x) {
+    int k = x.e + 10;
+    if (k >= 0) return 256;
+    uint64_t v = -k >= 64 ? 0 : (uint64_t(x.m) >> -k);
+    uint64_t j = (v + 1) >> 1;
+    return j > 256 ? 256 : int(j);
+}
+
+int64_t term(int16_t d, Pf g) {
+    int64_t p = int64_t(d) * int64_t(g.m);
+    int k = g.e + 48;
+    if (k >= 0) return k >= 64 ? 0 : int64_t(uint64_t(p) << k);
+    return asr(p, -k > 63 ? 63 : -k);
+}
+
+int64_t add(int64_t a, int64_t b) { return int64_t(uint64_t(a) + uint64_t(b)); }
+
+void load_table(const char *path) {
+    FILE *f = fopen(path, "r");
+    if (!f) {
+        fprintf(stderr, "loops_model: cannot open %s\n", path);
+        exit(2);
+    }
+    char line[512];
+    if (!fgets(line, sizeof line, f)) exit(2);
+    int rows = 0;
+    while (fgets(line, sizeof line, f)) {
+        int v[11];
+        if (sscanf(line, "%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d", &v[0], &v[1], &v[2], &v[3], &v[4],
+                   &v[5], &v[6], &v[7], &v[8], &v[9], &v[10]) != 11) {
+            fprintf(stderr, "loops_model: bad table line %s", line);
+            exit(2);
+        }
+        for (int c = 0; c < 5; c++) table_coeffs[v[0]][c] = {uint32_t(v[1 + 2 * c]), v[2 + 2 * c]};
+        rows++;
+    }
+    fclose(f);
+    if (rows != ROWS) {
+        fprintf(stderr, "loops_model: table has %d rows\n", rows);
+        exit(2);
+    }
+    table_loaded = true;
+}
+
+}  // namespace
+
+extern "C" {
+
+void loops_model_init(const char *table_path) {
+    load_table(table_path);
+    states.clear();
+}
+
+void loops_model_reset() { states.clear(); }
+
+// Returns 1 when the dump produces an update
+int loops_model_dump(int channel, int task, int flags, int carrier_freq, int code_rate, int ratio,
+                     int pll_bw, int fll_bw, int dll_bw, int samples, int e_i, int e_q, int p_i,
+                     int p_q, int l_i, int l_q, int *carrier_word, int *code_word, int *pll_error,
+                     int *fll_error, int *dll_error) {
+    if (!table_loaded) {
+        fprintf(stderr, "loops_model: no table\n");
+        exit(2);
+    }
+    const bool first_of_gen = flags & 1, truncated = flags & 2, wiped = flags & 8,
+               first_of_task = flags & 16;
+    if (truncated) return 0;
+    State &s = states[channel];
+    if (first_of_task || !s.valid || s.task != uint8_t(task)) {
+        s = State();
+        s.freq = int64_t(uint64_t(uint32_t(carrier_freq)) << 32);
+        s.code = int64_t(uint64_t(uint32_t(code_rate)) << 32);
+        s.last_carrier = uint32_t(carrier_freq);
+    }
+
+    // discriminators
+    int64_t prompt_in[2] = {p_i, p_q};
+    int16_t prompt[2];
+    normalize(prompt_in, 2, prompt);
+    int64_t el_in[4] = {e_i, e_q, l_i, l_q};
+    int16_t el[4];
+    normalize(el_in, 4, el);
+    int16_t pll, fll = 0, unused;
+    int32_t mag_e, mag_l, unused_mag;
+    vector(prompt[0], prompt[1], wiped, &pll, &unused_mag);
+    vector(el[0], el[1], false, &unused, &mag_e);
+    vector(el[2], el[3], false, &unused, &mag_l);
+    if (s.history_valid && !first_of_gen) {
+        int64_t dot = int64_t(prompt[0]) * s.history_i + int64_t(prompt[1]) * s.history_q;
+        int64_t cross = int64_t(prompt[1]) * s.history_i - int64_t(prompt[0]) * s.history_q;
+        int64_t pair_in[2] = {dot, cross};
+        int16_t pair[2];
+        normalize(pair_in, 2, pair);
+        vector(pair[0], pair[1], wiped, &fll, &unused_mag);
+    }
+    int16_t dll = divide(mag_e, mag_l);
+
+    // gains
+    const Pf scale = {53740, -44};
+    Pf n = norm(uint32_t(samples));
+    auto gains = [&](int bw, Pf *u, Pf *x, Pf *ux, int *j) {
+        *u = mul(norm(uint32_t(bw)), scale);
+        *x = mul(*u, n);
+        *ux = mul(*u, *x);
+        *j = row(*x);
+    };
+    Pf u, x, ux;
+    int j;
+    gains(pll_bw, &u, &x, &ux, &j);
+    Pf g1 = mul(table_coeffs[j][0], u), g2 = mul(table_coeffs[j][1], ux),
+       g3 = mul(table_coeffs[j][2], mul(ux, x));
+    gains(fll_bw, &u, &x, &ux, &j);
+    Pf h1 = mul(table_coeffs[j][3], u), h2 = mul(table_coeffs[j][4], ux);
+    gains(dll_bw, &u, &x, &ux, &j);
+    Pf k1 = mul(table_coeffs[j][3], u), k2 = mul(table_coeffs[j][4], ux);
+
+    // filter
+    s.rate = add(add(s.rate, term(pll, g3)), term(fll, h2));
+    s.freq = add(add(add(s.freq, term(pll, g2)), term(fll, h1)), s.rate);
+    uint32_t wc = uint32_t(uint64_t(add(s.freq, term(pll, g1))) >> 32);
+    int32_t dw = int32_t(wc - s.last_carrier);
+    int64_t aid = int64_t(dw) * int64_t(uint32_t(ratio));
+    s.code = add(add(s.code, term(dll, k2)), aid);
+    int64_t wr = asr(add(s.code, term(dll, k1)), 32);
+    if (wr < 1) wr = 1;
+    if (wr > 0x7fffffff) wr = 0x7fffffff;
+
+    s.last_carrier = wc;
+    s.history_i = prompt[0];
+    s.history_q = prompt[1];
+    s.history_valid = true;
+    s.task = uint8_t(task);
+    s.valid = true;
+
+    *carrier_word = int(wc);
+    *code_word = int(uint32_t(wr));
+    *pll_error = pll;
+    *fll_error = fll;
+    *dll_error = dll;
+    return 1;
+}
+}

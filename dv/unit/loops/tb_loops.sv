@@ -1,0 +1,455 @@
+// Unit testbench of the loops: bit-exact checks against the C++ reference and loop measurements
+module tb_loops;
+  import ppy_pkg::*;
+
+  localparam int NUM_CHANNELS = 48;
+  localparam real TWO_PI = 6.283185307179586;
+
+  import "DPI-C" function void loops_model_init(input string table_path);
+  import "DPI-C" function void loops_model_reset();
+  import "DPI-C" function int loops_model_dump(
+    input  int channel,
+    input  int task_id,
+    input  int flags,
+    input  int carrier_freq,
+    input  int code_rate,
+    input  int ratio,
+    input  int pll_bw,
+    input  int fll_bw,
+    input  int dll_bw,
+    input  int samples,
+    input  int e_i,
+    input  int e_q,
+    input  int p_i,
+    input  int p_q,
+    input  int l_i,
+    input  int l_q,
+    output int carrier_word,
+    output int code_word,
+    output int pll_error,
+    output int fll_error,
+    output int dll_error
+  );
+
+  logic core_clk = 1'b0;
+  logic core_rst_n = 1'b0;
+  logic host_loops_update_records = 1'b1;
+  logic corr_loops_dump_valid = 1'b0;
+  logic loops_corr_dump_ready;
+  dump_t corr_loops_dump = '0;
+  logic loops_mgr_update_valid;
+  logic mgr_loops_update_ready;
+  nco_update_t loops_mgr_update;
+  logic loops_host_record_valid;
+  logic host_loops_record_ready;
+  record_t loops_host_record;
+
+  always #1 core_clk = !core_clk;
+
+  ppy_loops #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) dut (
+      .core_clk                 (core_clk),
+      .core_rst_n               (core_rst_n),
+      .host_loops_update_records(host_loops_update_records),
+      .corr_loops_dump_valid    (corr_loops_dump_valid),
+      .loops_corr_dump_ready    (loops_corr_dump_ready),
+      .corr_loops_dump          (corr_loops_dump),
+      .loops_mgr_update_valid   (loops_mgr_update_valid),
+      .mgr_loops_update_ready   (mgr_loops_update_ready),
+      .loops_mgr_update         (loops_mgr_update),
+      .loops_host_record_valid  (loops_host_record_valid),
+      .host_loops_record_ready  (host_loops_record_ready),
+      .loops_host_record        (loops_host_record)
+  );
+
+  // Scoreboard
+  class Scoreboard;
+    record_t     records [$];
+    nco_update_t updates [$];
+    int          errors;
+    int          checked;
+
+    function void check_record(record_t got);
+      record_t want;
+      if (records.size() == 0) begin
+        errors++;
+        $display("ERROR unexpected record type %0d channel %0d", got.rtype, got.channel);
+        return;
+      end
+      want = records.pop_front();
+      checked++;
+      if (got !== want) begin
+        errors++;
+        if (errors < 10)
+          $display(
+              "ERROR record type %0d channel %0d\n  got  %h\n  want %h",
+              want.rtype,
+              want.channel,
+              got,
+              want
+          );
+      end
+    endfunction
+
+    function void check_update(nco_update_t got);
+      nco_update_t want;
+      if (updates.size() == 0) begin
+        errors++;
+        $display("ERROR unexpected update channel %0d", got.channel);
+        return;
+      end
+      want = updates.pop_front();
+      checked++;
+      if (got !== want) begin
+        errors++;
+        if (errors < 10) $display("ERROR update\n  got  %h\n  want %h", got, want);
+      end
+    endfunction
+
+    function bit empty();
+      return records.size() == 0 && updates.size() == 0;
+    endfunction
+  endclass
+
+  Scoreboard board = new();
+  int passed = 0;
+  int failed = 0;
+  int update_ready_percent = 100;
+  int record_ready_percent = 100;
+  int last_pll_error;
+  int last_carrier_word;
+  int last_code_word;
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && loops_host_record_valid && host_loops_record_ready)
+      board.check_record(loops_host_record);
+    if (core_rst_n && loops_mgr_update_valid && mgr_loops_update_ready)
+      board.check_update(loops_mgr_update);
+  end
+
+  always @(negedge core_clk) begin
+    mgr_loops_update_ready  <= ($urandom_range(99) < update_ready_percent);
+    host_loops_record_ready <= ($urandom_range(99) < record_ready_percent);
+  end
+
+  function automatic logic [ACC_W-1:0] random_sum();
+    int width = $urandom_range(31, 0);
+    logic [31:0] value = $urandom();
+    return 32'($signed(value) >>> (31 - width));
+  endfunction
+
+  // Expected outputs of one dump from the reference
+  function automatic void expect_dump(dump_t d);
+    record_t rec;
+    int carrier, code, pll, fll, dll, produced;
+    rec = '0;
+    rec.rtype = REC_DUMP;
+    rec.channel = 8'(d.channel);
+    rec.generation = d.generation;
+    rec.sample_time = d.epoch_time;
+    rec.flags = d.flags;
+    rec.flags[FLAG_LOOP_SKIPPED] = d.flags[FLAG_TRUNCATED];
+    rec.payload = PAYLOAD_W'({d.code_rate, d.carrier_freq, d.sums});
+    board.records.push_back(rec);
+    produced = loops_model_dump(
+        int'(d.channel),
+        int'(d.task_id),
+        int'(d.flags),
+        d.carrier_freq,
+        d.code_rate,
+        d.carrier_ratio,
+        int'(d.loop.pll_bw),
+        int'(d.loop.fll_bw),
+        int'(d.loop.dll_bw),
+        int'(d.loop.tcoh_samples),
+        d.sums[TAP_E].i,
+        d.sums[TAP_E].q,
+        d.sums[TAP_P].i,
+        d.sums[TAP_P].q,
+        d.sums[TAP_L].i,
+        d.sums[TAP_L].q,
+        carrier,
+        code,
+        pll,
+        fll,
+        dll
+    );
+    if (produced != 0) begin
+      nco_update_t  update;
+      block_index_t block = d.epoch_time[TIME_W-1:10];
+      update = '{code, carrier, block, d.task_id, d.channel};
+      board.updates.push_back(update);
+      last_pll_error = pll;
+      last_carrier_word = carrier;
+      last_code_word = code;
+      if (host_loops_update_records) begin
+        rec.rtype = REC_UPDATE;
+        rec.flags = d.flags;
+        rec.payload = PAYLOAD_W'({
+          26'd0, block + BLOCK_INDEX_W'(1), 32'd0, dll, fll, pll, code, carrier
+        });
+        board.records.push_back(rec);
+      end
+    end
+  endfunction
+
+  // Driven on the falling edge to stay clear of the DUT's sampling edge
+  task automatic send(dump_t d);
+    @(negedge core_clk);
+    while (!loops_corr_dump_ready) @(negedge core_clk);
+    corr_loops_dump_valid = 1'b1;
+    corr_loops_dump = d;
+    expect_dump(d);
+    @(negedge core_clk);
+    corr_loops_dump_valid = 1'b0;
+  endtask
+
+  task automatic drain(int limit);
+    int waited = 0;
+    while (!board.empty() && waited < limit) begin
+      @(posedge core_clk);
+      waited++;
+    end
+  endtask
+
+  // Random dump with a legal bandwidth for its tcoh
+  function automatic dump_t random_dump(int channel, int task_id);
+    dump_t d = '0;
+    int samples = $urandom_range(
+        9, 0
+    ) < 2 ? $urandom_range(
+        4092000, 1
+    ) : $urandom_range(
+        818400, 4092
+    );
+    for (int k = 0; k < NUM_TAPS; k++) d.sums[k] = '{random_sum(), random_sum()};
+    d.carrier_freq = $urandom();
+    d.code_rate = $urandom_range(32'h7fff_ffff, 1);
+    d.loop.tcoh_samples = TCOH_SAMPLES_W'(samples);
+    d.loop.tcoh_periods = 8'($urandom_range(255, 1));
+    d.loop.pll_bw = 8'($urandom_range(255, 0));
+    d.loop.fll_bw = 8'($urandom_range(3, 0) == 0 ? 0 : $urandom_range(255, 0));
+    d.loop.dll_bw = 8'($urandom_range(255, 0));
+    while (longint'(d.loop.pll_bw) * samples > 163680000) d.loop.pll_bw = d.loop.pll_bw >> 1;
+    while (longint'(d.loop.fll_bw) * samples > 163680000) d.loop.fll_bw = d.loop.fll_bw >> 1;
+    while (longint'(d.loop.dll_bw) * samples > 163680000) d.loop.dll_bw = d.loop.dll_bw >> 1;
+    d.carrier_ratio = $urandom();
+    d.flags[FLAG_WIPED] = $urandom_range(1);
+    d.flags[FLAG_FIRST_OF_GEN] = ($urandom_range(9) == 0);
+    d.flags[FLAG_TRUNCATED] = ($urandom_range(19) == 0);
+    d.flags[FLAG_FIRST_OF_TASK] = ($urandom_range(29) == 0);
+    d.flags[FLAG_GAP] = ($urandom_range(29) == 0);
+    d.epoch_time = {$urandom(), 16'($urandom())};
+    d.generation = 16'($urandom());
+    d.task_id = 8'(task_id);
+    d.channel = CHAN_W'(channel);
+    return d;
+  endfunction
+
+  function automatic void verdict(string name, bit ok);
+    if (ok) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endfunction
+
+  task automatic reset_dut();
+    core_rst_n <= 1'b0;
+    repeat (5) @(posedge core_clk);
+    board.records.delete();
+    board.updates.delete();
+    loops_model_reset();
+    core_rst_n <= 1'b1;
+  endtask
+
+  // Random dumps on all channels with random back-pressure
+  task automatic test_random(int count);
+    int tasks[NUM_CHANNELS];
+    int start_errors = board.errors;
+    int start_checked = board.checked;
+    foreach (tasks[c]) tasks[c] = $urandom_range(255);
+    update_ready_percent = 70;
+    record_ready_percent = 60;
+    for (int n = 0; n < count; n++) begin
+      int channel = $urandom_range(NUM_CHANNELS - 1);
+      if ($urandom_range(49) == 0) tasks[channel] = (tasks[channel] + 1) % 256;
+      send(random_dump(channel, tasks[channel]));
+      repeat ($urandom_range(330, 100)) @(posedge core_clk);
+    end
+    drain(100000);
+    verdict($sformatf("random bit-exact (%0d outputs)", board.checked - start_checked),
+            board.errors == start_errors && board.empty() && board.checked > start_checked);
+  endtask
+
+  // A block's worth of dumps back to back while the host stalls
+  task automatic test_burst();
+    longint start_time;
+    int start_errors = board.errors;
+    update_ready_percent = 100;
+    record_ready_percent = 0;
+    fork
+      begin
+        repeat (400) @(posedge core_clk);
+        record_ready_percent = 100;
+      end
+    join_none
+    start_time = $time;
+    for (int n = 0; n < NUM_CHANNELS; n++) send(random_dump(n, 7));
+    drain(20000);
+    $display("burst: drained in %0d clocks, %0d records and %0d updates outstanding",
+             ($time - start_time) / 2, board.records.size(), board.updates.size());
+    verdict("full block burst with a 400-clock host stall",
+            board.errors == start_errors && board.empty());
+  endtask
+
+  task automatic test_records_off();
+    int start_errors = board.errors;
+    host_loops_update_records = 1'b0;
+    for (int n = 0; n < 20; n++) send(random_dump(n, 9));
+    drain(20000);
+    host_loops_update_records = 1'b1;
+    verdict("update records off", board.errors == start_errors && board.empty());
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    int start_errors = board.errors;
+    for (int n = 0; n < 10; n++) send(random_dump(n, 3));
+    repeat (300) @(posedge core_clk);
+    reset_dut();
+    // a dump in the first cycle after reset
+    @(posedge core_clk);
+    for (int n = 0; n < 10; n++) send(random_dump(n, 4));
+    drain(20000);
+    verdict("core reset in mid-traffic", board.errors == start_errors && board.empty());
+  endtask
+
+  // Closed-loop impulse response; returns the measured Bn*T
+  task automatic measure_bandwidth(bit code_loop, int bw, int samples, int updates,
+                                   output real measured);
+    real delta = 0.4;
+    real offset = 0.0;  // NCO phase minus true phase at the interval start
+    real sum_squares = 0.0;
+    real amplitude = 1048576.0;
+    int  seed_word = code_loop ? 32'h0400_0000 : 32'h0123_4567;
+    int  word = seed_word;
+    update_ready_percent = 100;
+    record_ready_percent = 100;
+    for (int k = 0; k < updates; k++) begin
+      dump_t d = '0;
+      real   mean = offset + (real'(word) - real'(seed_word)) * samples / 4294967296.0 / 2.0;
+      real   error = ((k == 0) ? delta : 0.0) - mean;
+      sum_squares += (mean / delta) ** 2;
+      d.loop.tcoh_samples = TCOH_SAMPLES_W'(samples);
+      d.loop.tcoh_periods = 8'd20;
+      d.flags[FLAG_WIPED] = 1'b1;
+      d.flags[FLAG_FIRST_OF_TASK] = (k == 0);
+      d.flags[FLAG_FIRST_OF_GEN] = (k == 0);
+      d.channel = 6'd5;
+      d.task_id = 8'd1;
+      d.epoch_time = 48'(k) * 48'(samples);
+      d.carrier_ratio = 32'h002a_8000;
+      if (code_loop) begin
+        d.loop.dll_bw = 8'(bw);
+        d.carrier_freq = 32'h0123_4567;
+        d.code_rate = (k == 0) ? seed_word : last_code_word;
+        d.sums[TAP_P] = '{0, 32'(int'(amplitude))};
+        d.sums[TAP_E] = '{0, 32'(int'(amplitude * (0.5 + error)))};
+        d.sums[TAP_L] = '{0, 32'(int'(amplitude * (0.5 - error)))};
+      end else begin
+        d.loop.pll_bw = 8'(bw);
+        d.carrier_freq = (k == 0) ? seed_word : last_carrier_word;
+        d.code_rate = 32'h0400_0000;
+        d.sums[TAP_P] = '{
+            32'(int'(amplitude * $sin(TWO_PI * error))),
+            32'(int'(amplitude * $cos(TWO_PI * error)))
+        };
+        d.sums[TAP_E] = '{0, 32'(int'(amplitude / 2))};
+        d.sums[TAP_L] = '{0, 32'(int'(amplitude / 2))};
+      end
+      send(d);
+      drain(5000);
+      offset += (real'(word) - real'(seed_word)) * samples / 4294967296.0;
+      word = code_loop ? last_code_word : last_carrier_word;
+    end
+    measured = 0.5 * sum_squares;
+  endtask
+
+  task automatic test_bandwidth(bit code_loop, int bw, int samples, real target, int updates);
+    real measured;
+    int  start_errors = board.errors;
+    measure_bandwidth(code_loop, bw, samples, updates, measured);
+    $display("%s Bn*T target %.4f measured %.4f (ratio %.4f)", code_loop ? "DLL" : "PLL", target,
+             measured, measured / target);
+    verdict($sformatf("%s noise bandwidth at Bn*T %.2f", code_loop ? "DLL" : "PLL", target),
+            board.errors == start_errors && measured > 0.97 * target && measured < 1.03 * target);
+  endtask
+
+  // 0.1 rad held constant at 10 Hz and 1 ms, loop open
+  task automatic test_small_error();
+    int  start_errors = board.errors;
+    int  first_word;
+    real predicted = 0.0;
+    real moved;
+    for (int k = 0; k < 50; k++) begin
+      dump_t d = '0;
+      real   angle = 0.1;
+      d.loop.tcoh_samples = TCOH_SAMPLES_W'(40920);
+      d.loop.pll_bw = 8'd80;
+      d.flags[FLAG_WIPED] = 1'b1;
+      d.flags[FLAG_FIRST_OF_TASK] = (k == 0);
+      d.channel = 6'd9;
+      d.task_id = 8'd2;
+      d.carrier_freq = 32'h0100_0000;
+      d.code_rate = 32'h0400_0000;
+      d.sums[TAP_P] = '{32'(int'(1.0e6 * $sin(angle))), 32'(int'(1.0e6 * $cos(angle)))};
+      d.sums[TAP_E] = '{0, 32'd1000};
+      d.sums[TAP_L] = '{0, 32'd1000};
+      send(d);
+      drain(5000);
+      if (k == 0) first_word = last_carrier_word;
+      if (k > 0) predicted += 0.28691 + (k + 1) * 0.0032592;
+    end
+    moved = real'(last_carrier_word - first_word);
+    $display("small error: carrier word moved %.0f LSB over 49 updates, predicted %.2f", moved,
+             predicted);
+    verdict("0.1 rad at 10 Hz, 1 ms drives the frequency state",
+            board.errors == start_errors && moved > predicted - 1.5 && moved < predicted + 1.5);
+  endtask
+
+  initial begin
+    string table_path;
+    if (!$value$plusargs("table=%s", table_path)) table_path = "dv/unit/loops/loop_gain_table.csv";
+    loops_model_init(table_path);
+    repeat (3) @(posedge core_clk);
+    core_rst_n <= 1'b1;
+    @(posedge core_clk);
+
+    test_random(3000);
+    test_burst();
+    test_records_off();
+    test_reset_mid_traffic();
+    test_small_error();
+    test_bandwidth(1'b0, 80, 40920, 0.01, 3000);
+    test_bandwidth(1'b0, 80, 818400, 0.2, 600);
+    test_bandwidth(1'b0, 200, 818400, 0.5, 600);
+    test_bandwidth(1'b1, 80, 40920, 0.01, 3000);
+    test_bandwidth(1'b1, 80, 818400, 0.2, 600);
+    test_bandwidth(1'b1, 200, 818400, 0.5, 600);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (20_000_000) @(posedge core_clk);
+    $display("ERROR watchdog expired");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+ppy_loops_checker.sv
+ppy_loops_bind.sv

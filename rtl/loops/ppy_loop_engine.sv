@@ -1,0 +1,574 @@
+// Loop update engine: one micro-program per dump on shared arithmetic units
+//
+// A fixed program of about 70 operations runs over a small register file and
+// four pipelined units (multiplier, adder, gain table, CORDIC). Operations
+// issue in order, one a clock, and wait only for their own operands, so
+// independent steps overlap in the unit pipelines. Each unit holds at most one
+// 16x16 product or one wide add per stage.
+module ppy_loop_engine
+  import ppy_pkg::*;
+  import ppy_loops_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                              start,
+    output logic                              idle,
+    input  complex_sum_t                      start_prompt,
+    input  complex_sum_t                      start_early,
+    input  complex_sum_t                      start_late,
+    input  logic         [          BW_W-1:0] start_pll_bw,
+    input  logic         [          BW_W-1:0] start_fll_bw,
+    input  logic         [          BW_W-1:0] start_dll_bw,
+    input  logic         [TCOH_SAMPLES_W-1:0] start_samples,
+    input  logic         [              31:0] start_ratio,
+    input  logic                              start_wiped,
+    input  loop_state_t                       start_state,
+    input  logic                              start_fll_enable,
+
+    output logic               done,
+    output logic        [31:0] done_carrier_word,
+    output logic        [31:0] done_code_word,
+    output logic signed [15:0] done_pll_error,
+    output logic signed [15:0] done_fll_error,
+    output logic signed [15:0] done_dll_error,
+    output loop_state_t        done_state
+);
+
+  localparam int PROGRAM_LENGTH = 68;
+  localparam int PC_W = $clog2(PROGRAM_LENGTH);
+  localparam int TERM_OFFSET = 48;
+  localparam int PF_W = EXP_W + MANT_W;
+
+  function automatic micro_op_t op(micro_opcode_e opcode, reg_e dest, reg_e source_a,
+                                   reg_e source_b, field_e field_a = FIELD_LOW_S,
+                                   field_e field_b = FIELD_LOW_S, logic [5:0] shift = '0);
+    op = '{opcode, dest, source_a, source_b, field_a, field_b, shift};
+  endfunction
+
+  // Program
+  localparam micro_op_t PROGRAM[PROGRAM_LENGTH] = '{
+      // normalization and bandwidth terms
+      op
+      (
+          OP_NORM_PROMPT, R_PROMPT_NORM, R_PROMPT, R_ZERO
+      ),
+      op(OP_NORM_EARLY_LATE, R_EL_NORM, R_EARLY_LATE_E, R_EARLY_LATE_L),
+      op(OP_PF_MUL, R_U_PLL, R_BW_PLL, R_SCALE),
+      op(OP_PF_MUL, R_U_FLL, R_BW_FLL, R_SCALE),
+      op(OP_PF_MUL, R_U_DLL, R_BW_DLL, R_SCALE),
+      // prompt angle and envelopes
+      op
+      (
+          OP_VECTOR_PLL, R_PLL_ANGLE, R_PROMPT_NORM, R_ZERO
+      ),
+      op(OP_VECTOR_MAG, R_MAG_E, R_EL_NORM, R_ZERO, FIELD_LOW_S),
+      op(OP_VECTOR_MAG, R_MAG_L, R_EL_NORM, R_ZERO, FIELD_HIGH_S),
+      // FLL cross and dot
+      op
+      (
+          OP_IMUL, R_TEMP0, R_PROMPT_NORM, R_HISTORY, FIELD_LOW_S, FIELD_LOW_S
+      ),
+      op(OP_IMUL, R_TEMP1, R_PROMPT_NORM, R_HISTORY, FIELD_HIGH_S, FIELD_HIGH_S),
+      op(OP_IMUL, R_TEMP2, R_PROMPT_NORM, R_HISTORY, FIELD_HIGH_S, FIELD_LOW_S),
+      op(OP_IMUL, R_TEMP3, R_PROMPT_NORM, R_HISTORY, FIELD_LOW_S, FIELD_HIGH_S),
+      op(OP_PF_MUL, R_X_PLL, R_U_PLL, R_SAMPLES),
+      op(OP_PF_MUL, R_X_FLL, R_U_FLL, R_SAMPLES),
+      op(OP_PF_MUL, R_X_DLL, R_U_DLL, R_SAMPLES),
+      op(OP_ADD, R_TEMP0, R_TEMP0, R_TEMP1),
+      op(OP_SUB, R_TEMP2, R_TEMP2, R_TEMP3),
+      op(OP_NORM_PAIR, R_CROSS_DOT, R_TEMP2, R_TEMP0),
+      op(OP_VECTOR_FLL, R_FLL_ANGLE, R_CROSS_DOT, R_ZERO),
+      // gains
+      op
+      (
+          OP_ROW, R_ROW_PLL, R_X_PLL, R_ZERO
+      ),
+      op(OP_ROW, R_ROW_FLL, R_X_FLL, R_ZERO),
+      op(OP_ROW, R_ROW_DLL, R_X_DLL, R_ZERO),
+      op(OP_PF_MUL, R_UX_PLL, R_U_PLL, R_X_PLL),
+      op(OP_PF_MUL, R_UX_FLL, R_U_FLL, R_X_FLL),
+      op(OP_PF_MUL, R_UX_DLL, R_U_DLL, R_X_DLL),
+      op(OP_PF_MUL, R_UXX_PLL, R_UX_PLL, R_X_PLL),
+      op(OP_COEFF, R_G1, R_ROW_PLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_P1),
+      op(OP_COEFF, R_G2, R_ROW_PLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_P2),
+      op(OP_COEFF, R_G3, R_ROW_PLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_P3),
+      op(OP_COEFF, R_H1, R_ROW_FLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S1),
+      op(OP_COEFF, R_H2, R_ROW_FLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S2),
+      op(OP_COEFF, R_K1, R_ROW_DLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S1),
+      op(OP_COEFF, R_K2, R_ROW_DLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S2),
+      op(OP_PF_MUL, R_G1, R_G1, R_U_PLL),
+      op(OP_PF_MUL, R_G2, R_G2, R_UX_PLL),
+      op(OP_PF_MUL, R_G3, R_G3, R_UXX_PLL),
+      op(OP_PF_MUL, R_H1, R_H1, R_U_FLL),
+      op(OP_PF_MUL, R_H2, R_H2, R_UX_FLL),
+      op(OP_PF_MUL, R_K1, R_K1, R_U_DLL),
+      op(OP_PF_MUL, R_K2, R_K2, R_UX_DLL),
+      op(OP_LINEAR, R_DLL_ERROR, R_MAG_E, R_MAG_L),
+      // carrier filter
+      op
+      (
+          OP_TERM, R_TEMP0, R_PLL_ANGLE, R_G3
+      ),
+      op(OP_TERM, R_TEMP1, R_FLL_ANGLE, R_H2),
+      op(OP_TERM, R_TEMP2, R_PLL_ANGLE, R_G2),
+      op(OP_TERM, R_TEMP3, R_FLL_ANGLE, R_H1),
+      op(OP_ADD, R_RATE, R_RATE, R_TEMP0),
+      op(OP_ADD, R_RATE, R_RATE, R_TEMP1),
+      op(OP_ADD, R_FREQ, R_FREQ, R_TEMP2),
+      op(OP_ADD, R_FREQ, R_FREQ, R_TEMP3),
+      op(OP_ADD, R_FREQ, R_FREQ, R_RATE),
+      op(OP_TERM, R_TEMP0, R_PLL_ANGLE, R_G1),
+      op(OP_ADD, R_CARRIER_WORD, R_FREQ, R_TEMP0),
+      op(OP_HIGH_WORD, R_CARRIER_WORD, R_CARRIER_WORD, R_ZERO),
+      // code filter with carrier aiding
+      op
+      (
+          OP_DIFF_WORD, R_CARRIER_STEP, R_CARRIER_WORD, R_LAST_CARRIER
+      ),
+      op(OP_IMUL, R_TEMP0, R_CARRIER_STEP, R_RATIO, FIELD_LOW_U, FIELD_LOW_U, 0),
+      op(OP_IMUL, R_TEMP1, R_CARRIER_STEP, R_RATIO, FIELD_LOW_U, FIELD_HIGH_U, 16),
+      op(OP_IMUL, R_TEMP2, R_CARRIER_STEP, R_RATIO, FIELD_HIGH_S, FIELD_LOW_U, 16),
+      op(OP_IMUL, R_TEMP3, R_CARRIER_STEP, R_RATIO, FIELD_HIGH_S, FIELD_HIGH_U, 32),
+      op(OP_TERM, R_CODE_WORD, R_DLL_ERROR, R_K2),
+      op(OP_ADD, R_CODE, R_CODE, R_CODE_WORD),
+      op(OP_ADD, R_CODE, R_CODE, R_TEMP0),
+      op(OP_ADD, R_CODE, R_CODE, R_TEMP1),
+      op(OP_ADD, R_CODE, R_CODE, R_TEMP2),
+      op(OP_ADD, R_CODE, R_CODE, R_TEMP3),
+      op(OP_TERM, R_CODE_WORD, R_DLL_ERROR, R_K1),
+      op(OP_ADD, R_CODE_WORD, R_CODE, R_CODE_WORD),
+      op(OP_CLAMP_RATE, R_CODE_WORD, R_CODE_WORD, R_ZERO),
+      op(OP_END, R_ZERO, R_ZERO, R_ZERO)
+  };
+
+  function automatic logic [63:0] pf_word(pf_t value);
+    return {{(64 - PF_W) {1'b0}}, value};
+  endfunction
+
+  function automatic pf_t pf_norm(logic [31:0] value);
+    pf_t result = '0;
+    for (int n = 1; n <= 32; n++) begin
+      if (value[n-1]) begin
+        result.exponent = EXP_W'(n - 16);
+        result.mantissa = (n >= 16) ? MANT_W'(value >> (n - 16)) : MANT_W'(value << (16 - n));
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic signed [16:0] field(logic [31:0] value, field_e select);
+    case (select)
+      FIELD_LOW_S: return {value[15], value[15:0]};
+      FIELD_HIGH_S: return {value[31], value[31:16]};
+      FIELD_LOW_U: return {1'b0, value[15:0]};
+      default: return {1'b0, value[31:16]};
+    endcase
+  endfunction
+
+  // Register file and issue
+  logic      [        63:0] regs         [NUM_REGS];
+  logic      [NUM_REGS-1:0] pending;
+  logic                     running;
+  logic      [    PC_W-1:0] pc;
+  micro_op_t                current;
+  logic      [        63:0] operand_a;
+  logic      [        63:0] operand_b;
+  logic                     hazard;
+  logic                     issue;
+  logic                     issue_mul;
+  logic                     issue_alu;
+  logic                     issue_table;
+  logic                     issue_cordic;
+  logic                     fll_enable;
+  logic                     wiped;
+
+  assign current = PROGRAM[pc];
+  assign operand_a = regs[current.source_a];
+  assign operand_b = regs[current.source_b];
+  assign hazard = pending[current.source_a] || pending[current.source_b] || pending[current.dest];
+  assign issue = running && (current.opcode != OP_END) && !hazard;
+  assign issue_mul = issue && (current.opcode inside {OP_PF_MUL, OP_TERM, OP_IMUL});
+  assign issue_table = issue && (current.opcode == OP_COEFF);
+  assign issue_cordic = issue && (current.opcode inside {OP_VECTOR_MAG, OP_VECTOR_PLL, OP_VECTOR_FLL,
+                                                         OP_LINEAR});
+  assign issue_alu = issue && !issue_mul && !issue_table && !issue_cordic;
+  assign idle = !running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      pc      <= '0;
+    end else if (start && !running) begin
+      running <= 1'b1;
+      pc      <= '0;
+    end else if (issue) begin
+      pc <= pc + PC_W'(1);
+    end else if (done) begin
+      running <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start && !running) begin
+      fll_enable <= start_fll_enable;
+      wiped      <= start_wiped;
+    end
+  end
+
+  assign done = running && (current.opcode == OP_END) && (pending == '0);
+
+  // Multiplier: operands, product, scaling
+  logic                 mul_valid_q   [3];
+  micro_opcode_e        mul_opcode_q  [3];
+  reg_e                 mul_dest_q    [3];
+  logic          [31:0] mul_a_q;
+  logic          [31:0] mul_b_q;
+  field_e               mul_field_a_q;
+  field_e               mul_field_b_q;
+  logic          [ 5:0] mul_shift_q;
+  logic signed   [33:0] product_q;
+  logic signed   [11:0] scale_q;
+  logic          [63:0] mul_result_q;
+  pf_t                  mul_pf_a;
+  pf_t                  mul_pf_b;
+  logic signed   [16:0] factor_a;
+  logic signed   [16:0] factor_b;
+  logic signed   [11:0] scale;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mul_valid_q <= '{default: 1'b0};
+    end else begin
+      mul_valid_q[0] <= issue_mul;
+      mul_valid_q[1] <= mul_valid_q[0];
+      mul_valid_q[2] <= mul_valid_q[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_mul) begin
+      mul_opcode_q[0] <= current.opcode;
+      mul_dest_q[0]   <= current.dest;
+      mul_a_q         <= operand_a[31:0];
+      mul_b_q         <= operand_b[31:0];
+      mul_field_a_q   <= current.field_a;
+      mul_field_b_q   <= current.field_b;
+      mul_shift_q     <= current.shift;
+    end
+  end
+
+  always_comb begin
+    mul_pf_a = pf_t'(mul_a_q[PF_W-1:0]);
+    mul_pf_b = pf_t'(mul_b_q[PF_W-1:0]);
+    unique case (mul_opcode_q[0])
+      OP_PF_MUL: begin
+        factor_a = {1'b0, mul_pf_a.mantissa};
+        factor_b = {1'b0, mul_pf_b.mantissa};
+        scale = 12'(mul_pf_a.exponent) + 12'(mul_pf_b.exponent);
+      end
+      OP_TERM: begin
+        factor_a = field(mul_a_q, FIELD_LOW_S);
+        factor_b = {1'b0, mul_pf_b.mantissa};
+        scale = 12'(mul_pf_b.exponent) + 12'(TERM_OFFSET);
+      end
+      default: begin
+        factor_a = field(mul_a_q, mul_field_a_q);
+        factor_b = field(mul_b_q, mul_field_b_q);
+        scale = 12'(mul_shift_q);
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (mul_valid_q[0]) begin
+      mul_opcode_q[1] <= mul_opcode_q[0];
+      mul_dest_q[1]   <= mul_dest_q[0];
+      product_q       <= factor_a * factor_b;
+      scale_q         <= scale;
+    end
+  end
+
+  logic signed [63:0] product_wide;
+  pf_t                product_pf;
+  logic        [63:0] scaled;
+
+  always_comb begin
+    product_wide = 64'(product_q);
+    if (product_q[31]) begin
+      product_pf.mantissa = product_q[31:16];
+      product_pf.exponent = EXP_W'(scale_q + 12'sd16);
+    end else begin
+      product_pf.mantissa = product_q[30:15];
+      product_pf.exponent = EXP_W'(scale_q + 12'sd15);
+    end
+    if (scale_q >= 0) scaled = (scale_q > 63) ? '0 : product_wide << scale_q[5:0];
+    else if (scale_q < -63) scaled = product_wide >>> 63;
+    else scaled = product_wide >>> 6'(-scale_q);
+  end
+
+  always_ff @(posedge clk) begin
+    if (mul_valid_q[1]) begin
+      mul_dest_q[2] <= mul_dest_q[1];
+      mul_result_q  <= (mul_opcode_q[1] == OP_PF_MUL) ? pf_word(product_pf) : scaled;
+    end
+  end
+
+  // Adder and normalizer: operands, first half, second half
+  logic                 alu_valid_q  [3];
+  micro_opcode_e        alu_opcode_q [2];
+  reg_e                 alu_dest_q   [3];
+  logic          [63:0] alu_a_q;
+  logic          [63:0] alu_b_q;
+  logic          [63:0] alu_sum_q;
+  logic signed   [33:0] norm_value_q [4];
+  logic signed   [ 6:0] norm_shift_q;
+  logic          [63:0] alu_result_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alu_valid_q <= '{default: 1'b0};
+    end else begin
+      alu_valid_q[0] <= issue_alu;
+      alu_valid_q[1] <= alu_valid_q[0];
+      alu_valid_q[2] <= alu_valid_q[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_alu) begin
+      alu_opcode_q[0] <= current.opcode;
+      alu_dest_q[0]   <= current.dest;
+      alu_a_q         <= operand_a;
+      alu_b_q         <= operand_b;
+    end
+  end
+
+  logic signed [33:0] norm_value [4];
+  logic        [33:0] norm_max;
+  logic signed [ 6:0] norm_shift;
+  logic        [63:0] alu_sum;
+  logic        [31:0] word_diff;
+  pf_t                row_pf;
+  logic signed [11:0] row_shift;
+
+  always_comb begin
+    norm_value = '{default: '0};
+    unique case (alu_opcode_q[0])
+      OP_NORM_PROMPT: begin
+        norm_value[0] = 34'(signed'(alu_a_q[31:0]));
+        norm_value[1] = 34'(signed'(alu_a_q[63:32]));
+      end
+      OP_NORM_EARLY_LATE: begin
+        norm_value[0] = 34'(signed'(alu_a_q[31:0]));
+        norm_value[1] = 34'(signed'(alu_a_q[63:32]));
+        norm_value[2] = 34'(signed'(alu_b_q[31:0]));
+        norm_value[3] = 34'(signed'(alu_b_q[63:32]));
+      end
+      OP_NORM_PAIR: begin
+        norm_value[0] = alu_b_q[33:0];
+        norm_value[1] = alu_a_q[33:0];
+      end
+      default: ;
+    endcase
+    norm_max = '0;
+    for (int k = 0; k < 4; k++) begin
+      logic [33:0] magnitude;
+      magnitude = norm_value[k][33] ? 34'(-norm_value[k]) : 34'(norm_value[k]);
+      if (magnitude > norm_max) norm_max = magnitude;
+    end
+    norm_shift = -7'sd15;
+    for (int n = 1; n <= 34; n++) begin
+      if (norm_max[n-1]) norm_shift = 7'(n - 15);
+    end
+
+    word_diff = alu_a_q[31:0] - alu_b_q[31:0];
+    row_pf = pf_t'(alu_a_q[PF_W-1:0]);
+    row_shift = -(12'(row_pf.exponent) + 12'sd10);
+    unique case (alu_opcode_q[0])
+      OP_ADD: alu_sum = alu_a_q + alu_b_q;
+      OP_SUB: alu_sum = alu_a_q - alu_b_q;
+      OP_HIGH_WORD: alu_sum = {{32{alu_a_q[63]}}, alu_a_q[63:32]};
+      OP_DIFF_WORD: alu_sum = {{32{word_diff[31]}}, word_diff};
+      OP_CLAMP_RATE: alu_sum = alu_a_q;
+      OP_ROW: begin
+        if (row_shift <= 0) alu_sum = 64'd512;
+        else if (row_shift > 16) alu_sum = '0;
+        else alu_sum = 64'(row_pf.mantissa >> row_shift[4:0]);
+      end
+      default: alu_sum = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (alu_valid_q[0]) begin
+      alu_opcode_q[1] <= alu_opcode_q[0];
+      alu_dest_q[1]   <= alu_dest_q[0];
+      alu_sum_q       <= alu_sum;
+      norm_value_q    <= norm_value;
+      norm_shift_q    <= norm_shift;
+    end
+  end
+
+  logic        [63:0] alu_result;
+  logic signed [31:0] high_word;
+  logic        [16:0] row_rounded;
+
+  always_comb begin
+    high_word   = alu_sum_q[63:32];
+    row_rounded = (alu_sum_q[16:0] + 17'd1) >> 1;
+    alu_result  = alu_sum_q;
+    unique case (alu_opcode_q[1])
+      OP_CLAMP_RATE: begin
+        if (high_word < 1) alu_result = 64'd1;
+        else alu_result = {32'd0, high_word};
+      end
+      OP_ROW:  alu_result = (row_rounded > 17'd256) ? 64'd256 : 64'(row_rounded);
+      OP_NORM_PROMPT, OP_NORM_EARLY_LATE, OP_NORM_PAIR: begin
+        for (int k = 0; k < 4; k++) begin
+          if (norm_shift_q > 0) alu_result[16*k+:16] = 16'(norm_value_q[k] >>> norm_shift_q);
+          else alu_result[16*k+:16] = 16'(norm_value_q[k] <<< (-norm_shift_q));
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (alu_valid_q[1]) begin
+      alu_dest_q[2] <= alu_dest_q[1];
+      alu_result_q  <= alu_result;
+    end
+  end
+
+  // Gain table: registered ROM, then coefficient select
+  logic                          table_valid_q  [2];
+  reg_e                          table_dest_q   [2];
+  logic [$clog2(NUM_COEFFS)-1:0] table_index_q;
+  pf_t  [        NUM_COEFFS-1:0] table_coeffs;
+  logic [                  63:0] table_result_q;
+
+  ppy_loop_gain_table u_gain_table (
+      .clk   (clk),
+      .enable(issue_table),
+      .row   (operand_a[TABLE_ROW_W-1:0]),
+      .coeffs(table_coeffs)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_valid_q <= '{default: 1'b0};
+    end else begin
+      table_valid_q[0] <= issue_table;
+      table_valid_q[1] <= table_valid_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_table) begin
+      table_dest_q[0] <= current.dest;
+      table_index_q   <= current.shift[$clog2(NUM_COEFFS)-1:0];
+    end
+    if (table_valid_q[0]) begin
+      table_dest_q[1] <= table_dest_q[0];
+      table_result_q  <= pf_word(table_coeffs[table_index_q]);
+    end
+  end
+
+  // CORDIC
+  localparam int TAG_W = $bits(reg_e) + 1;
+
+  logic                       cordic_high_half;
+  logic                       cordic_out_valid;
+  logic signed [ ANGLE_W-1:0] cordic_result;
+  logic        [CORDIC_W-2:0] cordic_magnitude;
+  logic        [   TAG_W-1:0] cordic_tag;
+  reg_e                       cordic_dest;
+  logic                       cordic_zero;
+
+  assign cordic_high_half = (current.field_a == FIELD_HIGH_S);
+
+  ppy_loop_cordic #(
+      .TAG_W(TAG_W)
+  ) u_cordic (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (issue_cordic),
+      .in_linear       (current.opcode == OP_LINEAR),
+      .in_four_quadrant(wiped && (current.opcode != OP_VECTOR_MAG)),
+      .in_x            (cordic_high_half ? operand_a[47:32] : operand_a[15:0]),
+      .in_y            (cordic_high_half ? operand_a[63:48] : operand_a[31:16]),
+      .in_mag_early    (operand_a[32+:CORDIC_W-1]),
+      .in_mag_late     (operand_b[32+:CORDIC_W-1]),
+      .in_tag          ({current.dest, (current.opcode == OP_VECTOR_FLL) && !fll_enable}),
+      .out_valid       (cordic_out_valid),
+      .out_result      (cordic_result),
+      .out_magnitude   (cordic_magnitude),
+      .out_tag         (cordic_tag)
+  );
+
+  assign {cordic_dest, cordic_zero} = cordic_tag;
+
+  // Register writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= '0;
+    end else begin
+      for (int r = 0; r < NUM_REGS; r++) begin
+        if (issue && (current.dest == reg_e'(r)) && (r != int'(R_ZERO))) pending[r] <= 1'b1;
+        else if ((mul_valid_q[2] && mul_dest_q[2] == reg_e'(r)) ||
+                 (alu_valid_q[2] && alu_dest_q[2] == reg_e'(r)) ||
+                 (table_valid_q[1] && table_dest_q[1] == reg_e'(r)) ||
+                 (cordic_out_valid && cordic_dest == reg_e'(r)))
+          pending[r] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start && !running) begin
+      regs[R_ZERO]         <= '0;
+      regs[R_PROMPT]       <= start_prompt;
+      regs[R_EARLY_LATE_E] <= start_early;
+      regs[R_EARLY_LATE_L] <= start_late;
+      regs[R_HISTORY]      <= {32'd0, start_state.history_q, start_state.history_i};
+      regs[R_BW_PLL]       <= pf_word(pf_norm(32'(start_pll_bw)));
+      regs[R_BW_FLL]       <= pf_word(pf_norm(32'(start_fll_bw)));
+      regs[R_BW_DLL]       <= pf_word(pf_norm(32'(start_dll_bw)));
+      regs[R_SAMPLES]      <= pf_word(pf_norm(32'(start_samples)));
+      regs[R_SCALE]        <= pf_word(PF_BANDWIDTH_SCALE);
+      regs[R_FREQ]         <= start_state.freq_integrator;
+      regs[R_RATE]         <= start_state.freq_rate;
+      regs[R_CODE]         <= start_state.code_integrator;
+      regs[R_LAST_CARRIER] <= {32'd0, start_state.last_carrier};
+      regs[R_RATIO]        <= {32'd0, start_ratio};
+    end
+    for (int r = 1; r < NUM_REGS; r++) begin
+      if (mul_valid_q[2] && mul_dest_q[2] == reg_e'(r)) regs[r] <= mul_result_q;
+      if (alu_valid_q[2] && alu_dest_q[2] == reg_e'(r)) regs[r] <= alu_result_q;
+      if (table_valid_q[1] && table_dest_q[1] == reg_e'(r)) regs[r] <= table_result_q;
+      if (cordic_out_valid && cordic_dest == reg_e'(r)) begin
+        regs[r] <= cordic_zero ? '0 : {13'd0, cordic_magnitude, {16{cordic_result[15]}}, cordic_result};
+      end
+    end
+  end
+
+  // Results
+  assign done_carrier_word = regs[R_CARRIER_WORD][31:0];
+  assign done_code_word = regs[R_CODE_WORD][31:0];
+  assign done_pll_error = regs[R_PLL_ANGLE][15:0];
+  assign done_fll_error = regs[R_FLL_ANGLE][15:0];
+  assign done_dll_error = regs[R_DLL_ERROR][15:0];
+
+  always_comb begin
+    done_state                 = start_state;
+    done_state.freq_integrator = regs[R_FREQ];
+    done_state.freq_rate       = regs[R_RATE];
+    done_state.code_integrator = regs[R_CODE];
+    done_state.last_carrier    = regs[R_CARRIER_WORD][31:0];
+    done_state.history_i       = regs[R_PROMPT_NORM][15:0];
+    done_state.history_q       = regs[R_PROMPT_NORM][31:16];
+    done_state.history_valid   = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,140 @@
+// Loops unit formats and micro-program encoding
+package ppy_loops_pkg;
+
+  // Gains and bandwidth terms as mantissa times a power of two
+  localparam int MANT_W = 16;
+  localparam int EXP_W = 10;
+  typedef struct packed {
+    logic signed [EXP_W-1:0] exponent;
+    logic [MANT_W-1:0]       mantissa;
+  } pf_t;
+
+  // 1 / (8 * 40.92 MHz) in 0.125 Hz bandwidth units
+  localparam pf_t PF_BANDWIDTH_SCALE = '{exponent: -10'sd44, mantissa: 16'd53740};
+
+  // Gain table
+  localparam int TABLE_ROW_W = 9;
+  localparam int NUM_COEFFS = 5;
+  localparam logic [5:0] COEFF_P1 = 6'd0;
+  localparam logic [5:0] COEFF_P2 = 6'd1;
+  localparam logic [5:0] COEFF_P3 = 6'd2;
+  localparam logic [5:0] COEFF_S1 = 6'd3;
+  localparam logic [5:0] COEFF_S2 = 6'd4;
+
+  // CORDIC
+  localparam int CORDIC_ITERATIONS = 16;
+  localparam int CORDIC_W = 20;
+  localparam int ANGLE_W = 16;
+  localparam int NORM_W = 16;
+
+  // Filter state of one channel
+  typedef struct packed {
+    logic signed [63:0] code_integrator;
+    logic signed [63:0] freq_rate;
+    logic signed [63:0] freq_integrator;
+    logic [31:0]        last_carrier;
+    logic [15:0]        history_q;
+    logic [15:0]        history_i;
+    logic               history_valid;
+    logic [7:0]         task_id;
+  } loop_state_t;
+
+  // Micro-program registers
+  typedef enum logic [5:0] {
+    R_ZERO,
+    R_PROMPT,
+    R_EARLY_LATE_E,
+    R_EARLY_LATE_L,
+    R_HISTORY,
+    R_BW_PLL,
+    R_BW_FLL,
+    R_BW_DLL,
+    R_SAMPLES,
+    R_SCALE,
+    R_FREQ,
+    R_RATE,
+    R_CODE,
+    R_LAST_CARRIER,
+    R_RATIO,
+    R_PROMPT_NORM,
+    R_EL_NORM,
+    R_PLL_ANGLE,
+    R_MAG_E,
+    R_MAG_L,
+    R_FLL_ANGLE,
+    R_DLL_ERROR,
+    R_TEMP0,
+    R_TEMP1,
+    R_TEMP2,
+    R_TEMP3,
+    R_CROSS_DOT,
+    R_U_PLL,
+    R_U_FLL,
+    R_U_DLL,
+    R_X_PLL,
+    R_X_FLL,
+    R_X_DLL,
+    R_ROW_PLL,
+    R_ROW_FLL,
+    R_ROW_DLL,
+    R_UX_PLL,
+    R_UX_FLL,
+    R_UX_DLL,
+    R_UXX_PLL,
+    R_G1,
+    R_G2,
+    R_G3,
+    R_H1,
+    R_H2,
+    R_K1,
+    R_K2,
+    R_CARRIER_WORD,
+    R_CARRIER_STEP,
+    R_CODE_WORD
+  } reg_e;
+  localparam int NUM_REGS = 50;
+
+  typedef enum logic [4:0] {
+    OP_END,
+    // multiplier
+    OP_PF_MUL,
+    OP_TERM,
+    OP_IMUL,
+    // adder
+    OP_ADD,
+    OP_SUB,
+    OP_HIGH_WORD,
+    OP_DIFF_WORD,
+    OP_CLAMP_RATE,
+    OP_ROW,
+    OP_NORM_PROMPT,
+    OP_NORM_EARLY_LATE,
+    OP_NORM_PAIR,
+    // table
+    OP_COEFF,
+    // CORDIC
+    OP_VECTOR_MAG,
+    OP_VECTOR_PLL,
+    OP_VECTOR_FLL,
+    OP_LINEAR
+  } micro_opcode_e;
+
+  // Operand fields of OP_IMUL and the half select of OP_VECTOR_MAG
+  typedef enum logic [1:0] {
+    FIELD_LOW_S,
+    FIELD_HIGH_S,
+    FIELD_LOW_U,
+    FIELD_HIGH_U
+  } field_e;
+
+  typedef struct packed {
+    micro_opcode_e opcode;
+    reg_e          dest;
+    reg_e          source_a;
+    reg_e          source_b;
+    field_e        field_a;
+    field_e        field_b;
+    logic [5:0]    shift;
+  } micro_op_t;
+
+endpackage
