@@ -2,3 +2,4 @@
 -F host/host_checkers.f
 -F code_mem/code_mem_checkers.f
 -F loops/loops_checkers.f
+-F correlator/correlator_checkers.f

@@ -3,3 +3,4 @@
 -F host/host.f
 -F code_mem/code_mem.f
 -F loops/loops.f
+-F correlator/correlator.f

@@ -1,5 +1,4 @@
 # Structural check of the full-size design as it would be synthesized
-yosys -import
 
 if {![info exists ::env(FLOW_HOME)]} {
   error "FLOW_HOME is not set, so the ASAP7 macro and cell libraries cannot be found"
@@ -9,19 +8,19 @@ set platform $::env(FLOW_HOME)/platforms/asap7
 
 # Macros and the clock-gate cell stay black boxes
 foreach lib [lsort [glob $platform/lib/NLDM/fakeram*.lib $platform/lib/NLDM/fakeregfile*.lib]] {
-  read_liberty -lib $lib
+  yosys read_liberty -lib $lib
 }
-read_liberty -lib $platform/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+yosys read_liberty -lib $platform/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-read_slang -D SYNTHESIS -GNUM_CHANNELS=48 -GNUM_LANES=512 -F $rtl/ppy_src.f --top ppy_top
-hierarchy -check -top ppy_top
-proc
+yosys read_slang -D SYNTHESIS -GNUM_CHANNELS=48 -GNUM_LANES=512 -F $rtl/ppy_src.f --top ppy_top
+yosys hierarchy -check -top ppy_top
+yosys proc
 
 # No latch may come out of process lowering
-select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 
-flatten
-opt_clean
+yosys flatten
+yosys opt_clean
 # Combinational loops, undriven and multiply driven nets
-check -assert
-tee -o $::env(BUILD_DIR)/elab_stat.txt stat
+yosys check -assert
+yosys tee -o $::env(BUILD_DIR)/elab_stat.txt stat

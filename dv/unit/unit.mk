@@ -36,3 +36,4 @@ test-loops-build:
 test-loops: test-loops-build
 	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv
 	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+4 +table=dv/unit/loops/loop_gain_table.csv
+include dv/unit/correlator/correlator.mk

@@ -1,0 +1,1 @@
+ppy_correlator_checker.sv

@@ -1,0 +1,207 @@
+// Accumulators, code epochs, coherent intervals and dumps
+//
+// Every group adds its five complex tap sums to the running interval. In a
+// group with a code epoch the part before the epoch closes the code period,
+// and when the period ends the interval (or a shadow swap lands on it) the
+// sums go out as a dump and restart with the part from the epoch on. Samples
+// before a channel's first epoch are not accumulated. Every epoch after the
+// first also sends the prompt I sum of the period that just ended to the sync.
+module ppy_corr_accum
+  import ppy_pkg::*;
+  import ppy_corr_pkg::*;
+(
+    input logic core_clk,
+    input logic core_rst_n,
+
+    input logic load,
+    // The slot struct is shared by all stages and this one reads part of it.
+    // verilator lint_off UNUSEDSIGNAL
+    input slot_setup_t params,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic                                   group_valid,
+    input logic       [   GROUP_INDEX_W-1:0]      group_index,
+    input logic       [SAMPLES_PER_WORD-1:0]      group_epochs,
+    input group_sum_t [        NUM_TAPS-1:0][1:0] group_sums,
+
+    output logic  corr_loops_dump_valid,
+    input  logic  loops_corr_dump_ready,
+    output dump_t corr_loops_dump,
+    output logic  dump_emit,
+
+    output logic          corr_sync_prompt_valid,
+    output epoch_prompt_t corr_sync_prompt,
+
+    output logic                   swap_applied,
+    output logic [GROUP_POS_W-1:0] epoch_position,
+
+    output logic       done,
+    output accum_end_t end_state
+);
+
+  localparam logic [GROUP_INDEX_W-1:0] LAST_GROUP = GROUP_INDEX_W'(DATA_GROUPS - 1);
+  localparam int PROMPT_I = 0;
+
+  // Channel state of the slot
+  complex_sum_t [NUM_TAPS-1:0] sums;
+  logic signed  [   ACC_W-1:0] period_prompt;
+  generation_t                 generation;
+  logic         [  TCOH_W-1:0] period_count;
+  logic                        opened;
+  logic                        swapped;
+  logic                        gap_pending;
+  logic                        first_of_gen;
+  logic                        first_of_task;
+
+  // Epoch decisions
+  logic                        has_epoch;
+  logic                        swap_here;
+  logic                        period_last;
+  logic                        close;
+  logic                        emit_prompt;
+  loop_cfg_t                   loop_now;
+  logic         [  FREQ_W-1:0] ratio_now;
+  logic                        wiped_now;
+
+  always_comb begin
+    epoch_position = '0;
+    for (int n = 0; n < SAMPLES_PER_WORD; n++) begin
+      if (group_epochs[n]) epoch_position = GROUP_POS_W'(n);
+    end
+  end
+
+  assign has_epoch = group_valid && group_epochs != '0;
+  assign swap_here = has_epoch && params.swap && !swapped;
+  assign loop_now = swapped ? params.shadow.loop : params.active.loop;
+  assign ratio_now = swapped ? params.shadow.carrier_ratio : params.active.carrier_ratio;
+  assign wiped_now = swapped ? params.shadow.code.sec_wipe : params.active.code.sec_wipe;
+  assign period_last = opened && period_count + 1'b1 == loop_now.tcoh_periods;
+  assign close = has_epoch && (!opened || period_last || swap_here);
+  assign dump_emit = params.run && has_epoch && opened && (period_last || swap_here);
+  assign emit_prompt = params.run && has_epoch && opened;
+  assign swap_applied = params.run && swap_here;
+
+  // Sums
+  always_ff @(posedge core_clk) begin
+    if (load) begin
+      sums <= params.state.sums;
+      period_prompt <= params.state.period_prompt;
+    end else if (group_valid) begin
+      for (int tap = 0; tap < NUM_TAPS; tap++) begin
+        if (close) begin
+          sums[tap].i <= ACC_W'(group_sums[tap][0].trailing);
+          sums[tap].q <= ACC_W'(group_sums[tap][1].trailing);
+        end else if (opened) begin
+          sums[tap].i <= sums[tap].i + ACC_W'(group_sums[tap][0].total);
+          sums[tap].q <= sums[tap].q + ACC_W'(group_sums[tap][1].total);
+        end
+      end
+      if (has_epoch) period_prompt <= ACC_W'(group_sums[TAP_P][PROMPT_I].trailing);
+      else if (opened) period_prompt <= period_prompt + ACC_W'(group_sums[TAP_P][PROMPT_I].total);
+    end
+  end
+
+  // Period, interval and generation state
+  always_ff @(posedge core_clk) begin
+    if (load) begin
+      generation <= params.state.generation;
+      period_count <= params.state.period_count;
+      opened <= params.state.opened;
+      swapped <= 1'b0;
+      gap_pending <= params.state.gap_pending;
+      first_of_gen <= params.state.first_of_gen;
+      first_of_task <= params.state.first_of_task;
+    end else if (has_epoch) begin
+      opened <= 1'b1;
+      period_count <= close ? '0 : period_count + 1'b1;
+      if (dump_emit) begin
+        gap_pending   <= 1'b0;
+        first_of_gen  <= 1'b0;
+        first_of_task <= 1'b0;
+      end
+      if (swap_here) begin
+        swapped <= 1'b1;
+        generation <= generation + 1'b1;
+        first_of_gen <= 1'b1;
+      end
+    end
+  end
+
+  // Dump
+  dump_t dump_next;
+
+  always_comb begin
+    dump_next = '0;
+    for (int tap = 0; tap < NUM_TAPS; tap++) begin
+      dump_next.sums[tap].i = sums[tap].i + ACC_W'(group_sums[tap][0].leading);
+      dump_next.sums[tap].q = sums[tap].q + ACC_W'(group_sums[tap][1].leading);
+    end
+
+    // An epoch on the block's first sample closes an interval whose last
+    // sample used the previous block's words.
+    if (group_index == '0 && epoch_position == '0) begin
+      dump_next.code_rate = params.state.last_code_rate;
+      dump_next.carrier_freq = params.state.last_carrier_freq;
+    end else begin
+      dump_next.code_rate = params.code_rate;
+      dump_next.carrier_freq = params.carrier_freq;
+    end
+
+    dump_next.loop = loop_now;
+    dump_next.carrier_ratio = ratio_now;
+    dump_next.flags[FLAG_FIRST_OF_GEN] = first_of_gen;
+    dump_next.flags[FLAG_TRUNCATED] = swap_here && !period_last;
+    dump_next.flags[FLAG_GAP] = gap_pending;
+    dump_next.flags[FLAG_WIPED] = wiped_now;
+    dump_next.flags[FLAG_FIRST_OF_TASK] = first_of_task;
+    dump_next.epoch_time = {params.block, group_index[GROUP_INDEX_W-2:0], epoch_position};
+    dump_next.generation = generation;
+    dump_next.task_id = params.state.task_id;
+    dump_next.channel = params.channel;
+  end
+
+  // The loops take every dump at once in normal operation. A dump that
+  // finds the previous one still waiting is dropped and the checker fails.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) corr_loops_dump_valid <= 1'b0;
+    else if (dump_emit) corr_loops_dump_valid <= 1'b1;
+    else if (loops_corr_dump_ready) corr_loops_dump_valid <= 1'b0;
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (dump_emit && (!corr_loops_dump_valid || loops_corr_dump_ready)) begin
+      corr_loops_dump <= dump_next;
+    end
+  end
+
+  // Sync prompt
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) corr_sync_prompt_valid <= 1'b0;
+    else corr_sync_prompt_valid <= emit_prompt;
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (emit_prompt) begin
+      corr_sync_prompt.prompt_i <= period_prompt + ACC_W'(group_sums[TAP_P][PROMPT_I].leading);
+      corr_sync_prompt.epoch_time <= dump_next.epoch_time;
+      corr_sync_prompt.task_id <= params.state.task_id;
+      corr_sync_prompt.channel <= params.channel;
+    end
+  end
+
+  // Slot end
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) done <= 1'b0;
+    else done <= group_valid && group_index == LAST_GROUP;
+  end
+
+  assign end_state.sums = sums;
+  assign end_state.period_prompt = period_prompt;
+  assign end_state.generation = generation;
+  assign end_state.period_count = period_count;
+  assign end_state.opened = opened;
+  assign end_state.gap_pending = gap_pending;
+  assign end_state.first_of_gen = first_of_gen;
+  assign end_state.first_of_task = first_of_task;
+
+endmodule

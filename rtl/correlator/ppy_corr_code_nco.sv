@@ -1,0 +1,232 @@
+// Code NCO: per-sample chip, fraction, mask and secondary index for a slot
+//
+// The base loop moves the code state by eight samples a clock. Its wrap
+// compare is the tightest loop in the correlator, so the four chip candidates
+// (with and without the fraction carry, with and without the wrap) are formed
+// from precomputed advance minus len while the 32-bit carry settles. Two
+// pipeline stages then expand each base into the eight samples of its group,
+// mark the code epochs and send the group to the code memory.
+module ppy_corr_code_nco
+  import ppy_pkg::*;
+  import ppy_corr_pkg::*;
+(
+    input logic core_clk,
+    input logic core_rst_n,
+
+    input logic load,
+    // The slot struct is shared by all stages and this one reads part of it.
+    // verilator lint_off UNUSEDSIGNAL
+    input slot_setup_t setup,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic                               corr_code_group_valid,
+    output logic                               corr_code_group_start,
+    output code_group_t                        corr_code_group,
+    output logic        [SAMPLES_PER_WORD-1:0] group_epochs,
+
+    output code_end_t end_state
+);
+
+  localparam logic [GROUP_INDEX_W-1:0] LAST_GROUP = GROUP_INDEX_W'(GENERATED_GROUPS - 1);
+  localparam logic [GROUP_INDEX_W-1:0] NEXT_BLOCK_GROUP = GROUP_INDEX_W'(DATA_GROUPS);
+  localparam logic [GROUP_INDEX_W-1:0] LAST_DATA_GROUP = GROUP_INDEX_W'(DATA_GROUPS - 1);
+  localparam logic [MASK33_W:0] MASK_PERIOD = (MASK33_W + 1)'(33);
+
+  // Slot constants
+  logic [8:1][STEP_W-1:0] steps;
+  logic [CHIP_W-1:0] code_len;
+  logic [SEC_LEN_W-1:0] sec_len;
+  logic signed [CHIP_W:0] wrap_low;
+  logic signed [CHIP_W:0] wrap_high;
+  logic [ADVANCE_W-1:0] advance_low;
+  logic [ADVANCE_W-1:0] advance_high;
+
+  always_ff @(posedge core_clk) begin
+    if (load) begin
+      steps <= setup.code_steps;
+      code_len <= setup.active.code.code_len;
+      sec_len <= setup.active.code.sec_len;
+      wrap_low <= setup.wrap_low;
+      wrap_high <= setup.wrap_high;
+      advance_low <= setup.advance_low;
+      advance_high <= setup.advance_high;
+    end
+  end
+
+  function automatic logic [MASK33_W-1:0] mask_add(logic [MASK33_W-1:0] mask,
+                                                   logic [ADVANCE_W-1:0] advance);
+    logic [MASK33_W:0] sum;
+    sum = (MASK33_W + 1)'(mask) + (MASK33_W + 1)'(advance);
+    return (sum >= MASK_PERIOD) ? MASK33_W'(sum - MASK_PERIOD) : MASK33_W'(sum);
+  endfunction
+
+  function automatic logic [SEC_LEN_W-1:0] sec_step(logic [SEC_LEN_W-1:0] index,
+                                                    logic [SEC_LEN_W-1:0] length);
+    return ({1'b0, index} + 1'b1 >= {1'b0, length}) ? '0 : index + 1'b1;
+  endfunction
+
+  // Base loop
+  logic                            base_valid;
+  logic        [GROUP_INDEX_W-1:0] base_group;
+  logic        [       CHIP_W-1:0] base_chip;
+  logic        [  CODE_FRAC_W-1:0] base_frac;
+  logic        [     MASK33_W-1:0] base_mask;
+  logic        [    SEC_LEN_W-1:0] base_sec;
+  logic                            start_epoch;
+
+  logic        [    CODE_FRAC_W:0] frac_sum;
+  logic                            frac_carry;
+  logic        [       CHIP_W-1:0] keep_low;
+  logic        [       CHIP_W-1:0] keep_high;
+  logic signed [         CHIP_W:0] wrapped_low;
+  logic signed [         CHIP_W:0] wrapped_high;
+  logic                            wrap_base;
+  logic        [       CHIP_W-1:0] next_chip;
+  logic        [     MASK33_W-1:0] next_mask;
+  logic        [    SEC_LEN_W-1:0] next_sec;
+
+  always_comb begin
+    frac_sum = {1'b0, base_frac} + {1'b0, steps[8][CODE_FRAC_W-1:0]};
+    frac_carry = frac_sum[CODE_FRAC_W];
+    keep_low = base_chip + CHIP_W'(advance_low);
+    keep_high = base_chip + CHIP_W'(advance_high);
+    wrapped_low = $signed({1'b0, base_chip}) + wrap_low;
+    wrapped_high = $signed({1'b0, base_chip}) + wrap_high;
+    if (frac_carry) begin
+      wrap_base = !wrapped_high[CHIP_W];
+      next_chip = wrap_base ? CHIP_W'(wrapped_high) : keep_high;
+      next_mask = wrap_base ? MASK33_W'(next_chip) : mask_add(base_mask, advance_high);
+    end else begin
+      wrap_base = !wrapped_low[CHIP_W];
+      next_chip = wrap_base ? CHIP_W'(wrapped_low) : keep_low;
+      next_mask = wrap_base ? MASK33_W'(next_chip) : mask_add(base_mask, advance_low);
+    end
+    next_sec = wrap_base ? sec_step(base_sec, sec_len) : base_sec;
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      base_valid <= 1'b0;
+      base_group <= '0;
+    end else if (load) begin
+      base_valid <= setup.run;
+      base_group <= '0;
+    end else if (base_valid) begin
+      if (base_group == LAST_GROUP) base_valid <= 1'b0;
+      base_group <= base_group + 1'b1;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (load) begin
+      base_chip <= setup.state.chip;
+      base_frac <= setup.state.code_frac;
+      base_mask <= setup.state.mask_index;
+      base_sec <= setup.state.sec_index;
+      start_epoch <= setup.state.epoch_at_start;
+    end else if (base_valid) begin
+      base_chip <= next_chip;
+      base_frac <= frac_sum[CODE_FRAC_W-1:0];
+      base_mask <= next_mask;
+      base_sec  <= next_sec;
+    end
+  end
+
+  // Stage 1: fraction sums and chip advance of samples 1 to 8
+  logic                                               s1_valid;
+  logic        [   GROUP_INDEX_W-1:0]                 s1_group;
+  logic        [          CHIP_W-1:0]                 s1_chip;
+  logic signed [            CHIP_W:0]                 s1_chip_minus_len;
+  logic        [        MASK33_W-1:0]                 s1_mask;
+  logic        [       SEC_LEN_W-1:0]                 s1_sec;
+  logic        [       SEC_LEN_W-1:0]                 s1_sec_next;
+  logic        [                 8:0][ ADVANCE_W-1:0] s1_advance;
+  logic        [SAMPLES_PER_WORD-1:0][FRAC_TAP_W-1:0] s1_frac;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) s1_valid <= 1'b0;
+    else s1_valid <= base_valid;
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (base_valid) begin
+      s1_group <= base_group;
+      s1_chip <= base_chip;
+      s1_chip_minus_len <= $signed({1'b0, base_chip}) - $signed({1'b0, code_len});
+      s1_mask <= base_mask;
+      s1_sec <= base_sec;
+      s1_sec_next <= sec_step(base_sec, sec_len);
+      s1_advance[0] <= '0;
+      s1_frac[0] <= base_frac[CODE_FRAC_W-1-:FRAC_TAP_W];
+      for (int n = 1; n <= SAMPLES_PER_WORD; n++) begin
+        logic [CODE_FRAC_W:0] sum;
+        sum = {1'b0, base_frac} + {1'b0, steps[n][CODE_FRAC_W-1:0]};
+        s1_advance[n] <= steps[n][STEP_W-1-:ADVANCE_W] + ADVANCE_W'(sum[CODE_FRAC_W]);
+        if (n < SAMPLES_PER_WORD) s1_frac[n] <= sum[CODE_FRAC_W-1-:FRAC_TAP_W];
+      end
+    end
+  end
+
+  // Stage 2: per-sample chip with wrap, mask index and epochs
+  logic [                 8:0]               wrapped;
+  logic [SAMPLES_PER_WORD-1:0][  CHIP_W-1:0] sample_chip;
+  logic [SAMPLES_PER_WORD-1:0][MASK33_W-1:0] sample_mask;
+  logic [SAMPLES_PER_WORD-1:0]               sample_epoch;
+  logic                                      carried_epoch;
+
+  always_comb begin
+    for (int n = 0; n <= SAMPLES_PER_WORD; n++) begin
+      logic [CHIP_W-1:0] keep;
+      logic signed [CHIP_W:0] over;
+      keep = s1_chip + CHIP_W'(s1_advance[n]);
+      over = s1_chip_minus_len + $signed({{(CHIP_W + 1 - ADVANCE_W) {1'b0}}, s1_advance[n]});
+      wrapped[n] = !over[CHIP_W];
+      if (n < SAMPLES_PER_WORD) begin
+        sample_chip[n] = wrapped[n] ? CHIP_W'(over) : keep;
+        sample_mask[n] = wrapped[n] ? MASK33_W'(over) : mask_add(s1_mask, s1_advance[n]);
+      end
+    end
+    sample_epoch[0] = (s1_group == '0) ? start_epoch : carried_epoch;
+    for (int n = 1; n < SAMPLES_PER_WORD; n++) sample_epoch[n] = wrapped[n] && !wrapped[n-1];
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (s1_valid) carried_epoch <= wrapped[8] && !wrapped[7];
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      corr_code_group_valid <= 1'b0;
+      corr_code_group_start <= 1'b0;
+      group_epochs <= '0;
+    end else begin
+      corr_code_group_valid <= s1_valid;
+      corr_code_group_start <= s1_valid && s1_group == '0;
+      group_epochs <= s1_valid ? sample_epoch : '0;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (s1_valid) begin
+      corr_code_group.chip <= sample_chip;
+      corr_code_group.mask_index <= sample_mask;
+      corr_code_group.frac <= s1_frac;
+      corr_code_group.sec_index <= s1_sec;
+      corr_code_group.sec_index_next <= s1_sec_next;
+      corr_code_group.wrap_mask <= wrapped[SAMPLES_PER_WORD-1:0];
+    end
+  end
+
+  // State at the first sample of the next block
+  always_ff @(posedge core_clk) begin
+    if (base_valid && base_group == NEXT_BLOCK_GROUP) begin
+      end_state.chip <= base_chip;
+      end_state.code_frac <= base_frac;
+      end_state.mask_index <= base_mask;
+      end_state.sec_index <= base_sec;
+    end
+    if (s1_valid && s1_group == LAST_DATA_GROUP)
+      end_state.epoch_at_start <= wrapped[8] && !wrapped[7];
+  end
+
+endmodule

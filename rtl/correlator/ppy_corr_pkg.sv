@@ -1,0 +1,146 @@
+// Correlator slot timing and internal structs
+package ppy_corr_pkg;
+
+  import ppy_pkg::*;
+
+  // Slot timing in clocks from the slot's context read (slot time 0). Work of
+  // one slot runs past 136 clocks and overlaps the start of the next slot.
+  localparam int SLOT_TIME_W = 8;
+  localparam int PRIME_CLOCK = 3;
+  localparam int SCOUT_STEPS = 10;
+  localparam int SCOUT_FIRST_CLOCK = 4;
+  localparam int SWAP_DECIDE_CLOCK = SCOUT_FIRST_CLOCK + SCOUT_STEPS;
+  localparam int BUSY_LAST_CLOCK = SWAP_DECIDE_CLOCK + 1;
+  localparam int CODE_LOAD_CLOCK = 9;
+  localparam int GROUP_OUT_CLOCK = CODE_LOAD_CLOCK + 3;
+  localparam int TAP_LOOKAHEAD_GROUPS = 4;
+  localparam int WINDOW_LOAD_CLOCK = GROUP_OUT_CLOCK + CODE_LATENCY - 1;
+  localparam int DATA_CLOCK = GROUP_OUT_CLOCK + CODE_LATENCY + TAP_LOOKAHEAD_GROUPS + 1;
+  localparam int CARRIER_LOAD_CLOCK = DATA_CLOCK - 2;
+  localparam int READ_START_CLOCK = DATA_CLOCK - 2;
+  localparam int PARAM_LOAD_CLOCK = DATA_CLOCK - 1;
+
+  // Epoch delay from the code group register to the tap-sign stage
+  localparam int EPOCH_DELAY_TO_SIGN = DATA_CLOCK + 1 - GROUP_OUT_CLOCK;
+
+  // Groups of eight samples
+  localparam int GENERATED_GROUPS = 132;
+  localparam int DATA_GROUPS = BLOCK_WORDS;
+  localparam int GROUP_INDEX_W = 8;
+  localparam int GROUP_POS_W = 3;
+  localparam int SAMPLE_INDEX_W = 10;
+  localparam int WINDOW_GROUPS = 2 * TAP_LOOKAHEAD_GROUPS + 1;
+  localparam int WINDOW_W = WINDOW_GROUPS * SAMPLES_PER_WORD;
+  localparam int WINDOW_CENTRE = TAP_LOOKAHEAD_GROUPS * SAMPLES_PER_WORD;
+  localparam int HISTORY_W = MAX_SPACING;
+
+  // Arithmetic widths
+  localparam int STEP_W = CODE_FRAC_W + 3;
+  localparam int ADVANCE_W = 3;
+  localparam int TABLE_INDEX_W = 5;
+  localparam int LEVEL_W = 5;
+  localparam int WIPED_W = 10;
+  localparam int GROUP_SUM_W = 14;
+  localparam int SCOUT_W = CODE_FRAC_W + 11;
+  localparam int SCOUT_REACH_CHIPS = 512;
+
+  // Channel state kept between blocks, one RAM word per channel
+  typedef struct packed {
+    complex_sum_t [NUM_TAPS-1:0] sums;
+    logic signed [ACC_W-1:0]     period_prompt;
+    logic [HISTORY_W-1:0]        history;
+    logic [FREQ_W-1:0]           last_code_rate;
+    logic [FREQ_W-1:0]           last_carrier_freq;
+    generation_t                 generation;
+    task_t                       task_id;
+    logic [TCOH_W-1:0]           period_count;
+    logic                        opened;
+    logic                        gap_pending;
+    logic                        first_of_gen;
+    logic                        first_of_task;
+    logic                        epoch_at_start;
+    logic [SEC_LEN_W-1:0]        sec_index;
+    logic [MASK33_W-1:0]         mask_index;
+    logic [CODE_FRAC_W-1:0]      code_frac;
+    logic [CHIP_W-1:0]           chip;
+    logic [CYCLE_W-1:0]          cycle_count;
+    logic [PHASE_W-1:0]          carrier_phase;
+  } corr_ctx_t;
+
+  // Everything one slot needs, built by the setup stage
+  typedef struct packed {
+    corr_ctx_t                 state;
+    logic [8:1][PHASE_W-1:0]   carrier_steps;
+    logic [8:1][STEP_W-1:0]    code_steps;
+    logic signed [CHIP_W:0]    wrap_low;
+    logic signed [CHIP_W:0]    wrap_high;
+    logic [ADVANCE_W-1:0]      advance_low;
+    logic [ADVANCE_W-1:0]      advance_high;
+    logic                      first_epoch_valid;
+    logic [SAMPLE_INDEX_W-1:0] first_epoch_sample;
+    logic                      swap;
+    chan_settings_t            shadow;
+    chan_settings_t            active;
+    logic [FREQ_W-1:0]         code_rate;
+    logic [FREQ_W-1:0]         carrier_freq;
+    block_index_t              block;
+    channel_t                  channel;
+    logic                      run;
+  } slot_setup_t;
+
+  // Code NCO state at the first sample of the next block
+  typedef struct packed {
+    logic                   epoch_at_start;
+    logic [SEC_LEN_W-1:0]   sec_index;
+    logic [MASK33_W-1:0]    mask_index;
+    logic [CODE_FRAC_W-1:0] code_frac;
+    logic [CHIP_W-1:0]      chip;
+  } code_end_t;
+
+  // Accumulator state after the last group of a slot
+  typedef struct packed {
+    complex_sum_t [NUM_TAPS-1:0] sums;
+    logic signed [ACC_W-1:0]     period_prompt;
+    generation_t                 generation;
+    logic [TCOH_W-1:0]           period_count;
+    logic                        opened;
+    logic                        gap_pending;
+    logic                        first_of_gen;
+    logic                        first_of_task;
+  } accum_end_t;
+
+  // Group sums of one tap and one component (before the epoch, from it on, all)
+  typedef struct packed {
+    logic signed [GROUP_SUM_W-1:0] total;
+    logic signed [GROUP_SUM_W-1:0] trailing;
+    logic signed [GROUP_SUM_W-1:0] leading;
+  } group_sum_t;
+
+  // Carrier wipe table, round(16 cos(2 pi (i + 0.5) / 32)) and the same for sin
+  function automatic logic signed [TRIG_W-1:0] cos_entry(logic [TABLE_INDEX_W-1:0] index);
+    case (index)
+      5'd0, 5'd31: return 6'sd16;
+      5'd1, 5'd30: return 6'sd15;
+      5'd2, 5'd29: return 6'sd14;
+      5'd3, 5'd28: return 6'sd12;
+      5'd4, 5'd27: return 6'sd10;
+      5'd5, 5'd26: return 6'sd8;
+      5'd6, 5'd25: return 6'sd5;
+      5'd7, 5'd24: return 6'sd2;
+      5'd8, 5'd23: return -6'sd2;
+      5'd9, 5'd22: return -6'sd5;
+      5'd10, 5'd21: return -6'sd8;
+      5'd11, 5'd20: return -6'sd10;
+      5'd12, 5'd19: return -6'sd12;
+      5'd13, 5'd18: return -6'sd14;
+      5'd14, 5'd17: return -6'sd15;
+      default: return -6'sd16;
+    endcase
+  endfunction
+
+  // sin(x) = cos(x - 8 entries) on the 32-entry circle
+  function automatic logic signed [TRIG_W-1:0] sin_entry(logic [TABLE_INDEX_W-1:0] index);
+    return cos_entry(index - 5'd8);
+  endfunction
+
+endpackage

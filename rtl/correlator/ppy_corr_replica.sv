@@ -1,0 +1,77 @@
+// Replica window and tap selection
+//
+// Replica groups from the code memory shift through a window of nine groups,
+// four either side of the group being correlated, so every tap up to 31
+// samples away is a plain bit select. Before a slot's first replica arrives
+// the window is loaded with the 31 replica samples that the channel's
+// previous block left in its context, and after the last data group the same
+// 31 samples of this block are handed back for the context.
+module ppy_corr_replica
+  import ppy_pkg::*;
+  import ppy_corr_pkg::*;
+(
+    input logic core_clk,
+
+    input logic [SAMPLES_PER_WORD-1:0] code_corr_replica,
+
+    input logic                 window_load,
+    input logic [HISTORY_W-1:0] history_in,
+
+    input logic                        select_valid,
+    input logic [   GROUP_INDEX_W-1:0] select_group,
+    input logic [       SPACING_W-1:0] early_old,
+    input logic [       SPACING_W-1:0] very_early_old,
+    input logic [       SPACING_W-1:0] early_new,
+    input logic [       SPACING_W-1:0] very_early_new,
+    input logic [SAMPLES_PER_WORD-1:0] new_spacing,
+
+    output logic [ NUM_TAPS-1:0][SAMPLES_PER_WORD-1:0] tap_bits,
+    output logic [HISTORY_W-1:0]                       history_out
+);
+
+  localparam logic [GROUP_INDEX_W-1:0] LAST_GROUP = GROUP_INDEX_W'(DATA_GROUPS - 1);
+
+  // Window of nine groups, bit j is sample 8g - 32 + j of group g
+  logic [WINDOW_W-1:0] window;
+
+  // The window shifts every clock. Replica bits outside a running slot are
+  // never selected, so the replica valid only matters to the checker.
+  always_ff @(posedge core_clk) begin
+    if (window_load) begin
+      window[WINDOW_W-1-:HISTORY_W+1] <= {history_in, 1'b0};
+    end else begin
+      window <= {code_corr_replica, window[WINDOW_W-1:SAMPLES_PER_WORD]};
+    end
+  end
+
+  // Tap selection with each sample's own spacing
+  always_ff @(posedge core_clk) begin
+    if (select_valid) begin
+      for (int n = 0; n < SAMPLES_PER_WORD; n++) begin
+        int centre;
+        int early;
+        int very_early;
+        logic [SPACING_W-1:0] early_spacing;
+        logic [SPACING_W-1:0] very_early_spacing;
+        early_spacing = new_spacing[n] ? early_new : early_old;
+        very_early_spacing = new_spacing[n] ? very_early_new : very_early_old;
+        centre = WINDOW_CENTRE + n;
+        early = int'(early_spacing);
+        very_early = int'(very_early_spacing);
+        tap_bits[TAP_VE][n] <= window[centre+very_early];
+        tap_bits[TAP_E][n]  <= window[centre+early];
+        tap_bits[TAP_P][n]  <= window[centre];
+        tap_bits[TAP_L][n]  <= window[centre-early];
+        tap_bits[TAP_VL][n] <= window[centre-very_early];
+      end
+    end
+  end
+
+  // Samples 993 to 1023 for the next block's late taps
+  always_ff @(posedge core_clk) begin
+    if (select_valid && select_group == LAST_GROUP) begin
+      history_out <= window[WINDOW_CENTRE+SAMPLES_PER_WORD-1-:HISTORY_W];
+    end
+  end
+
+endmodule
