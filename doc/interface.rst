@@ -191,7 +191,9 @@ opens at the same epoch.
 
 A dump carries the carrier frequency and code rate words in force at the
 last sample of its interval. A swap at the first epoch of a channel, before
-any interval has opened, writes no dump. The dump of a channel belongs to the block that
+any interval has opened, writes no dump but still raises the generation and
+writes the SWAP record. The flags and loop settings of a dump are those in
+force before its closing epoch. The dump of a channel belongs to the block that
 contains its closing epoch.
 
 NCO updates
@@ -370,7 +372,8 @@ most 524,288 and chip below length (``BAD_CODE``); d1 ≤ d2
 (``BAD_SPACING``); tcoh at least 1 and tcoh_samples = tcoh × len × samples
 per chip at most 4,092,000 (``BAD_TCOH``); each bandwidth × tcoh_samples at
 most 163,680,000 (``BAD_BANDWIDTH``); code rate, computed exactly
-without wrapping, between 1 and 2\ :sup:`31` - 1 (``BAD_RATE``); Δ below 2\ :sup:`31` (``BAD_REF_TIME``).
+without wrapping, between 1 and 2\ :sup:`31` - 1 and at most len × 2\ :sup:`22`,
+so a code period lasts at least one block (``BAD_RATE``); Δ below 2\ :sup:`31` (``BAD_REF_TIME``).
 The channel's code configuration takes the modulation from the descriptor,
 with the secondary code not wiped.
 
@@ -503,7 +506,7 @@ number.
      - beat 2: shadow version 3:0, secondary-epoch condition 4
    * - LATCH (0x05)
      - latched sample
-     - beat 2: carrier phase 31:0, cycle count 63:32; beat 3: code fraction 31:0, chip 45:32, secondary index 58:48; beat 4: carrier word 31:0, code rate 63:32; beat 5: period count 7:0
+     - beat 2: carrier phase 31:0, cycle count 63:32; beat 3: code fraction 31:0, chip 45:32, secondary index 58:48; beat 4: carrier word 31:0, code rate 63:32; beat 5: period count 7:0; flags 0
    * - OVERFLOW (0x06)
      - when written
      - beat 2: records dropped since the previous overflow record
