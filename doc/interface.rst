@@ -651,6 +651,10 @@ write in the same clock is served after it and returns the written value.
      - ``SNAP_THRESHOLD``
      - RW
      - 15:0 snapshot requantization threshold
+   * - 0x0088
+     - ``BLOCK_CLOCKS``
+     - RO
+     - 13:0 core clocks from the arrival of the last block to the end of its last slot, 29:16 the largest such count since the core reset
    * - 0x0090
      - ``CODE_ADDR``
      - RW

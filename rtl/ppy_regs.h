@@ -24,6 +24,7 @@
 #define PPY_DROP_COUNT           0x0078u
 #define PPY_RING_CTRL            0x007Cu
 #define PPY_SNAP_THRESHOLD       0x0080u
+#define PPY_BLOCK_CLOCKS         0x0088u
 #define PPY_CODE_ADDR            0x0090u
 #define PPY_CODE_DATA_LO         0x0094u
 #define PPY_CODE_DATA_HI         0x0098u
@@ -87,6 +88,12 @@
 #define PPY_RING_SIZE_LOG2_MAX          20u
 #define PPY_RING_CTRL_ENABLE            (1u << 0)
 #define PPY_RECORD_BYTES                64u
+
+/* BLOCK_CLOCKS */
+#define PPY_BLOCK_CLOCKS_LAST_MASK      0x00003FFFu
+#define PPY_BLOCK_CLOCKS_LAST_SHIFT     0u
+#define PPY_BLOCK_CLOCKS_MAX_MASK       0x3FFF0000u
+#define PPY_BLOCK_CLOCKS_MAX_SHIFT      16u
 
 /* SNAP_THRESHOLD */
 #define PPY_SNAP_THRESHOLD_MASK         0x0000FFFFu

@@ -58,8 +58,10 @@ module ppy_host
     output logic irq,
 
     // Configuration and sample time
-    output host_cfg_t    host_cfg,
-    input  sample_time_t ingress_host_sample_time,
+    output host_cfg_t           host_cfg,
+    input  sample_time_t        ingress_host_sample_time,
+    input  logic                corr_host_block_done,
+    input  logic         [13:0] corr_host_block_clocks,
 
     // Channel manager
     output logic    host_mgr_cmd_valid,
@@ -166,6 +168,8 @@ module ppy_host
       .host_cfg                 (host_cfg),
       .regs_dispatch_descriptors(regs_dispatch_descriptors),
       .ingress_host_sample_time (ingress_host_sample_time),
+      .corr_host_block_done     (corr_host_block_done),
+      .corr_host_block_clocks   (corr_host_block_clocks),
       .regs_queue_push          (regs_queue_push),
       .regs_queue_opcode        (regs_queue_opcode),
       .regs_queue_args          (regs_queue_args),

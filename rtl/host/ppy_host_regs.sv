@@ -37,6 +37,8 @@ module ppy_host_regs
     output host_cfg_t                          host_cfg,
     output descriptor_t  [NUM_DESCRIPTORS-1:0] regs_dispatch_descriptors,
     input  sample_time_t                       ingress_host_sample_time,
+    input  logic                               corr_host_block_done,
+    input  logic         [               13:0] corr_host_block_clocks,
 
     // Command queue
     output logic                           regs_queue_push,
@@ -107,6 +109,7 @@ module ppy_host_regs
     REG_DROP_COUNT,
     REG_RING_CTRL,
     REG_SNAP_THRESHOLD,
+    REG_BLOCK_CLOCKS,
     REG_CODE_ADDR,
     REG_CODE_DATA_LO,
     REG_CODE_DATA_HI,
@@ -157,6 +160,7 @@ module ppy_host_regs
         8'h78: selected = REG_DROP_COUNT;
         8'h7C: selected = REG_RING_CTRL;
         8'h80: selected = REG_SNAP_THRESHOLD;
+        8'h88: selected = REG_BLOCK_CLOCKS;
         8'h90: selected = REG_CODE_ADDR;
         8'h94: selected = REG_CODE_DATA_LO;
         8'h98: selected = REG_CODE_DATA_HI;
@@ -528,6 +532,20 @@ module ppy_host_regs
 
   assign regs_dispatch_descriptors = descriptors_q;
 
+  // Correlator load
+  logic [13:0] block_clocks_last_q;
+  logic [13:0] block_clocks_max_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      block_clocks_last_q <= '0;
+      block_clocks_max_q  <= '0;
+    end else if (corr_host_block_done) begin
+      block_clocks_last_q <= corr_host_block_clocks;
+      if (corr_host_block_clocks > block_clocks_max_q) block_clocks_max_q <= corr_host_block_clocks;
+    end
+  end
+
   // Read channels
   logic                          ar_full_q;
   logic        [AXIL_ADDR_W-1:0] ar_addr_q;
@@ -576,6 +594,7 @@ module ppy_host_regs
       REG_DROP_COUNT: read_value = fifo_regs_drop_count;
       REG_RING_CTRL: read_value = {31'b0, ring_enable_q};
       REG_SNAP_THRESHOLD: read_value = 32'(snap_threshold_q);
+      REG_BLOCK_CLOCKS: read_value = {2'b0, block_clocks_max_q, 2'b0, block_clocks_last_q};
       REG_CODE_ADDR: read_value = {15'b0, code_secondary_q, 3'b0, code_addr_q};
       REG_CODE_DATA_LO: read_value = code_data_lo_q;
       REG_BOC_MASK_LO: read_value = boc_mask_q[31:0];

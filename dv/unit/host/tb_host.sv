@@ -131,6 +131,8 @@ module tb_host;
       .irq                     (irq),
       .host_cfg                (host_cfg),
       .ingress_host_sample_time(sample_time),
+      .corr_host_block_done    (1'b0),
+      .corr_host_block_clocks  (14'd0),
       .host_mgr_cmd_valid      (host_mgr_cmd_valid),
       .mgr_host_cmd_ready      (mgr_host_cmd_ready),
       .host_mgr_cmd            (host_mgr_cmd),
