@@ -3,3 +3,4 @@
 -F code_mem/code_mem_checkers.f
 -F loops/loops_checkers.f
 -F correlator/correlator_checkers.f
+-F chan_mgr/chan_mgr_checkers.f

@@ -4,3 +4,5 @@
 -F code_mem/code_mem.f
 -F loops/loops.f
 -F correlator/correlator.f
+-F chan_mgr/chan_mgr.f
+top/ppy_top.sv

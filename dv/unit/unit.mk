@@ -37,3 +37,4 @@ test-loops: test-loops-build
 	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv
 	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+4 +table=dv/unit/loops/loop_gain_table.csv
 include dv/unit/correlator/correlator.mk
+include dv/unit/chan_mgr/chan_mgr.mk

@@ -141,10 +141,13 @@ module ppy_top
   logic                 code_host_write_ready;
   code_write_t          host_code_write;
 
-  // Secondary code reads, unused until the sync unit joins
+  // Code reads of the secondary sync and search units
   logic                 sync_code_read_ready;
   logic                 code_sync_read_data_valid;
   logic          [63:0] code_sync_read_data;
+  logic                 code_search_read_ready;
+  logic                 code_search_read_data_valid;
+  logic          [63:0] code_search_read_data;
 
   // Search side of the ingress, idle until the search unit joins
   capture_cfg_t         search_capture_cfg;
@@ -179,24 +182,29 @@ module ppy_top
   );
 
   ppy_code_mem u_code_mem (
-      .core_clk                 (core_clk),
-      .core_rst_n               (core_rst_n),
-      .host_code_boc_mask       (host_cfg.boc_mask),
-      .corr_code_prime_valid    (corr_code_prime_valid),
-      .corr_code_prime          (corr_code_prime),
-      .corr_code_group_valid    (corr_code_group_valid),
-      .corr_code_group_start    (corr_code_group_start),
-      .corr_code_group          (corr_code_group),
-      .code_corr_replica_valid  (code_corr_replica_valid),
-      .code_corr_replica        (code_corr_replica),
-      .sync_code_read_valid     (1'b0),
-      .code_sync_read_ready     (sync_code_read_ready),
-      .sync_code_read_addr      ('0),
-      .code_sync_read_data_valid(code_sync_read_data_valid),
-      .code_sync_read_data      (code_sync_read_data),
-      .host_code_write_valid    (host_code_write_valid),
-      .code_host_write_ready    (code_host_write_ready),
-      .host_code_write          (host_code_write)
+      .core_clk                   (core_clk),
+      .core_rst_n                 (core_rst_n),
+      .host_code_boc_mask         (host_cfg.boc_mask),
+      .corr_code_prime_valid      (corr_code_prime_valid),
+      .corr_code_prime            (corr_code_prime),
+      .corr_code_group_valid      (corr_code_group_valid),
+      .corr_code_group_start      (corr_code_group_start),
+      .corr_code_group            (corr_code_group),
+      .code_corr_replica_valid    (code_corr_replica_valid),
+      .code_corr_replica          (code_corr_replica),
+      .sync_code_read_valid       (1'b0),
+      .code_sync_read_ready       (sync_code_read_ready),
+      .sync_code_read_addr        ('0),
+      .code_sync_read_data_valid  (code_sync_read_data_valid),
+      .code_sync_read_data        (code_sync_read_data),
+      .search_code_read_valid     (1'b0),
+      .code_search_read_ready     (code_search_read_ready),
+      .search_code_read_addr      ('0),
+      .code_search_read_data_valid(code_search_read_data_valid),
+      .code_search_read_data      (code_search_read_data),
+      .host_code_write_valid      (host_code_write_valid),
+      .code_host_write_ready      (code_host_write_ready),
+      .host_code_write            (host_code_write)
   );
 
   ppy_correlator #(
@@ -350,5 +358,29 @@ module ppy_top
       .code_host_write_ready   (code_host_write_ready),
       .host_code_write         (host_code_write)
   );
+
+  // The search and secondary sync units are not instantiated in this release, so
+  // their inputs from the other units are left open here.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_search_sync;
+  assign unused_search_sync = ^{
+    host_cfg.snapshot_threshold,
+    ingress_search_capture_started,
+    ingress_search_capture_s0,
+    ingress_search_snap_valid,
+    ingress_search_snap_data,
+    ingress_search_capture_done,
+    ingress_search_capture_aborted,
+    ingress_search_gap,
+    corr_sync_prompt_valid,
+    corr_sync_prompt,
+    sync_code_read_ready,
+    code_sync_read_data_valid,
+    code_sync_read_data,
+    code_search_read_ready,
+    code_search_read_data_valid,
+    code_search_read_data
+  };
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -1,0 +1,1 @@
+ppy_chan_mgr_checker.sv

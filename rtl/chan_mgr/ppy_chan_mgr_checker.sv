@@ -1,0 +1,201 @@
+// Channel manager assertions, bound into every ppy_chan_mgr instance
+module ppy_chan_mgr_checker
+  import ppy_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 48
+) (
+    input logic core_clk,
+    input logic core_rst_n,
+
+    // Whole interface structs come in, the properties look at a few fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic         cmd_valid,
+    input logic         cmd_ready,
+    input cmd_t         cmd,
+    input logic         ack_valid,
+    input logic         ack_ready,
+    input ack_t         ack,
+    input logic         record_valid,
+    input logic         record_ready,
+    input record_t      record,
+    input logic         slot_read,
+    input channel_t     slot_channel,
+    input logic         slot_busy,
+    input channel_t     slot_busy_channel,
+    input logic         swap_valid,
+    input swap_report_t swap,
+    input logic         update_valid,
+    input logic         update_ready,
+    input nco_update_t  update,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic                                update_match,
+    input logic         [    NUM_CHANNELS-1:0] guarded_write_mask,
+    input block_index_t                        block_now,
+    input logic         [    NUM_CHANNELS-1:0] read_this_block,
+    input logic         [    NUM_CHANNELS-1:0] shadow_pending,
+    input logic         [SHADOW_VERSION_W-1:0] shadow_version    [NUM_CHANNELS],
+    input logic         [    NUM_CHANNELS-1:0] init_pending,
+    input block_index_t                        init_block        [NUM_CHANNELS],
+    input logic                                swap_fifo_full,
+    input logic                                land_enable,
+    input channel_t                            stage_channel,
+    input block_index_t                        stage_start_block
+);
+
+  localparam int INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+
+  default clocking @(posedge core_clk);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  logic    [NUM_CHANNELS-1:0] busy_mask;
+  logic    [NUM_CHANNELS-1:0] read_mask;
+  logic    [NUM_CHANNELS-1:0] held_mask;
+  logic    [NUM_CHANNELS-1:0] held_busy_seen;
+  logic                       outstanding;
+  logic    [    CMD_ID_W-1:0] expected_id;
+  opcode_e                    expected_opcode;
+
+  always_comb begin
+    busy_mask = '0;
+    read_mask = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      busy_mask[c] = slot_busy && (slot_busy_channel == CHAN_W'(c));
+      read_mask[c] = slot_read && (slot_channel == CHAN_W'(c));
+    end
+  end
+
+  // A slot is held from its read until its busy window ends
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      held_mask <= '0;
+      held_busy_seen <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (read_mask[c]) begin
+          held_mask[c] <= 1'b1;
+          held_busy_seen[c] <= busy_mask[c];
+        end else if (held_mask[c] && busy_mask[c]) begin
+          held_busy_seen[c] <= 1'b1;
+        end else if (held_mask[c] && held_busy_seen[c]) begin
+          held_mask[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Command and acknowledgment pairing
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      outstanding <= 1'b0;
+    end else begin
+      if (cmd_valid && cmd_ready) begin
+        outstanding <= 1'b1;
+        expected_id <= cmd.cmd_id;
+        expected_opcode <= cmd.opcode;
+      end else if (ack_valid && ack_ready) begin
+        outstanding <= 1'b0;
+      end
+    end
+  end
+
+  command_while_outstanding :
+  assert property (cmd_valid && cmd_ready |-> !outstanding)
+  else $error("command accepted before the previous one was acknowledged");
+
+  ack_without_command :
+  assert property (ack_valid |-> outstanding)
+  else $error("acknowledgment with no command outstanding");
+
+  ack_matches_command :
+  assert property (ack_valid |-> (ack.cmd_id == expected_id) && (ack.opcode == expected_opcode))
+  else $error("acknowledgment does not match its command");
+
+  ack_held :
+  assert property (ack_valid && !ack_ready |=> ack_valid && $stable(ack))
+  else $error("acknowledgment dropped or changed before it was taken");
+
+  record_held :
+  assert property (record_valid && !record_ready |=> record_valid && $stable(record))
+  else $error("SWAP record dropped or changed before it was taken");
+
+  // No shadow, NCO, init or latch write while the correlator holds the slot
+  no_write_in_slot :
+  assert property ((guarded_write_mask & (busy_mask | read_mask | (held_mask & ~held_busy_seen)))
+                   == '0)
+  else $error("channel state written while its slot is busy");
+
+  // An update from a dump of block b must land before the read of block b + 1
+  update_in_time :
+  assert property (update_valid && update_ready && update_match
+                   |-> (update.dump_block + 1'b1 > block_now)
+                       || ((update.dump_block + 1'b1 == block_now)
+                           && !read_this_block[INDEX_W'(update.channel)]))
+  else $error("NCO update for channel %0d landed after its block was read", update.channel);
+
+  // Swap reports only for the shadow version the correlator was given
+  swap_matches_shadow :
+  assert property (swap_valid && (swap.channel < CHAN_W'(NUM_CHANNELS))
+                   |-> shadow_pending[INDEX_W'(swap.channel)]
+                       && (swap.shadow_version == shadow_version[INDEX_W'(swap.channel)]))
+  else $error("swap report for channel %0d does not match its shadow", swap.channel);
+
+  swap_record_room :
+  assert property (swap_valid |-> !swap_fifo_full)
+  else $error("SWAP record queue overflow");
+
+  // Correlator reads each channel once a block, after the block is announced
+  one_read_per_block :
+  assert property (slot_read && (slot_channel < CHAN_W'(NUM_CHANNELS))
+                   |-> !read_this_block[INDEX_W'(slot_channel)])
+  else $error("channel %0d read twice in block %0d", slot_channel, block_now);
+
+  start_not_missed :
+  assert property (slot_read && (slot_channel < CHAN_W'(NUM_CHANNELS))
+                   && init_pending[INDEX_W'(slot_channel)] |-> init_block[INDEX_W'(slot_channel)] >= block_now)
+  else $error("channel %0d read after its start block", slot_channel);
+
+  start_lands_in_time :
+  assert property (land_enable |-> (stage_start_block > block_now)
+                   || ((stage_start_block == block_now) && !read_this_block[INDEX_W'(stage_channel)]))
+  else $error("TRK for channel %0d landed after its start block was read", stage_channel);
+
+endmodule
+
+bind ppy_chan_mgr ppy_chan_mgr_checker #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_checker (
+    .core_clk          (core_clk),
+    .core_rst_n        (core_rst_n),
+    .cmd_valid         (host_mgr_cmd_valid),
+    .cmd_ready         (mgr_host_cmd_ready),
+    .cmd               (host_mgr_cmd),
+    .ack_valid         (mgr_host_ack_valid),
+    .ack_ready         (host_mgr_ack_ready),
+    .ack               (mgr_host_ack),
+    .record_valid      (mgr_host_record_valid),
+    .record_ready      (host_mgr_record_ready),
+    .record            (mgr_host_record),
+    .slot_read         (corr_mgr_slot_read),
+    .slot_channel      (corr_mgr_slot_channel),
+    .slot_busy         (corr_mgr_slot_busy),
+    .slot_busy_channel (corr_mgr_slot_busy_channel),
+    .swap_valid        (corr_mgr_swap_valid),
+    .swap              (corr_mgr_swap),
+    .update_valid      (loops_mgr_update_valid),
+    .update_ready      (mgr_loops_update_ready),
+    .update            (loops_mgr_update),
+    .update_match      (update_match),
+    .guarded_write_mask(guarded_write_mask),
+    .block_now         (block_now),
+    .read_this_block   (read_this_block),
+    .shadow_pending    (shadow_pending_q),
+    .shadow_version    (shadow_version_q),
+    .init_pending      (init_pending_q),
+    .init_block        (init_block_q),
+    .swap_fifo_full    (swap_fifo_full),
+    .land_enable       (land_enable),
+    .stage_channel     (stage.channel),
+    .stage_start_block (stage.start_block)
+);
