@@ -1,0 +1,1400 @@
+Popayan-BB microarchitecture
+============================
+
+Popayan-BB is built around one fixed schedule. The front end delivers a
+sample once in ten core clocks, the ingress cuts the samples into blocks of
+1,024, and every block gives each tracking channel one slot of 136 clocks in
+a time-multiplexed correlator. Nothing the firmware does changes that
+schedule, so one channel can be started, reconfigured or stopped while the
+others accumulate bit for bit as before. The loops, the secondary sync and
+the host work on the outputs of the correlator within deadlines that the
+schedule sets. The search is the one unit outside the schedule. It replays
+a captured snapshot at one sample a clock and shares only the code memory
+and the snapshot writer with tracking.
+
+What each port and register does is in the interface specification, and
+this document does not repeat it. Here we explain how the RTL is built, how
+the units talk to each other and which numbers hold the design together.
+Each figure below is either read from the RTL (a parameter, a stage count
+or a sum of them) or measured by a make target, and the text says which.
+
+The table lists the units and what exists of each today. "In the build"
+means the unit is in ``rtl/ppy_src.f``, where ``make lint`` and ``make
+elab`` see it, and its unit test is in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Top module
+     - State
+   * - Ingress
+     - ``ppy_ingress``
+     - in the build, unit test ``make test-ingress``
+   * - Code memory
+     - ``ppy_code_mem``
+     - in the build, unit test ``make test-code-mem``, with a search read port that nothing uses yet
+   * - Loops
+     - ``ppy_loops``
+     - in the build, unit test ``make test-loops``
+   * - Host
+     - ``ppy_host``
+     - in the build, unit test ``make test-host``
+   * - Correlator
+     - ``ppy_correlator``
+     - in the build, unit test ``make test-correlator``
+   * - Channel manager
+     - ``ppy_chan_mgr``
+     - in the build, unit test ``make test-chan-mgr``, and ACQ, ABORT and SYNC are answered ``UNSUPPORTED``
+   * - Secondary sync
+     - ``ppy_sec_sync``
+     - RTL and unit testbench written, not connected at the top level
+   * - Search
+     - ``ppy_search``
+     - RTL written up to the main passes, post-passes and testbench not yet written, not in the build lists
+
+``ppy_top`` connects the ingress, code memory, correlator, loops, channel
+manager and host. The search and secondary sync ports of the ingress and
+the code memory are tied off there until those units join.
+
+Clocks and resets
+-----------------
+
+There are two clocks. ``fe_clk`` (40.92 MHz) only clocks the write side of
+the sample FIFO in ``ppy_ingress_fifo``. Everything else runs on
+``core_clk`` (409.2 MHz), including both AXI ports. The only data crossing
+is the FIFO, whose Gray-coded pointers pass through ``ppy_sync_cell`` (two
+flops). Single-bit crossings also use ``ppy_sync_cell``, and no other
+signal crosses.
+
+Both resets are asserted asynchronously, and the SoC releases each one
+synchronously to the clock of its domain (``core_rst_n`` is also the ARESETn
+of both AXI ports). Inside the block each reset is carried into the other
+domain through ``ppy_reset_sync`` (two flops). Each side of the FIFO clears
+its pointer when either reset is asserted. The write side uses ``fe_rst_n``
+and the core reset synchronized to ``fe_clk``, and the read side uses
+``core_rst_n`` and the front-end reset synchronized to ``core_clk``. This
+keeps a reset of one domain from leaving stale entries for the other.
+
+What happens when one domain is reset alone:
+
+* Front-end reset. The FIFO write side is cleared. The core sees the
+  reset through a synchronizer (``core_fe_reset``) and reads nothing from
+  the FIFO until that has cleared after the release. The block logic
+  throws away the partial block, keeps the block number and buffer, and
+  marks the refilled block as a gap block. A running snapshot capture is
+  aborted.
+* Core reset. The control flops of the core return to their reset values.
+  The front end sees the core reset through a synchronizer and drops
+  samples until it clears. Samples in the two ``fe_clk`` cycles before the
+  synchronizer output rises are lost without a gap mark, which does no harm
+  because they come before sample time 0.
+
+No port accepts a transfer while the logic behind it is in reset. The
+host, the code memory, the channel manager and the sync also keep their
+ready signals low in the first clock after the reset, using a flop that
+rises one clock after ``core_rst_n`` (``alive_q``, ``ports_open_q``,
+``core_ready`` and ``job_ready_q``). An access in that first clock is
+therefore held and answered from the second clock on. The loops take dumps
+from the first clock, which is safe because no dump can exist that early.
+
+Control state always has a reset. Datapath registers mostly have none,
+because they are only used under a valid bit that is reset. The testbenches
+start from random initial values (``--x-initial unique`` and
+``+verilator+rand+reset+2``) to show that nothing depends on them.
+
+The block schedule
+------------------
+
+A block is 1,024 samples, which is 25 us or 10,240 core clocks at the
+nominal rates. The ingress fills one block buffer while the correlator
+reads the other. The correlator therefore has one block period to finish
+with a buffer before it is overwritten.
+
+When the ingress announces a block (``ingress_corr_block_valid``), the
+correlator schedule (``ppy_corr_schedule``) starts ``NUM_CHANNELS`` slots
+back to back, channel *c* in slot *c*, whether the channel runs or not. Slot
+*c* starts 2 + 136\ *c* clocks after the announcement. The work of one slot
+spills 16 clocks into the next, which the pipeline is built to allow (see
+Correlator). For 48 channels the last writeback is at 2 + 47 × 136 + 151 =
+6,545 clocks after the announcement. This is derived from the slot constants
+in ``ppy_corr_pkg`` and is the same for each block, whatever the channels
+do. The budget in the requirements is 7,000 clocks
+(``BLOCK_BUDGET_CLOCKS``), and the correlator checker fails any block that
+runs longer. The rest of the block period is idle for the correlator.
+
+For example, with 48 channels channel 12 owns clocks 1,634 to 1,769 after
+each block announcement. Its context is read at clock 1,634, a swap for it
+is decided at clock 1,648, and its state is written back at clock 1,785,
+inside channel 13's slot.
+
+The rest of the core hangs its deadlines on this schedule:
+
+* A dump of channel *c* in block *b* leaves the correlator inside slot *c*.
+  Its NCO update must reach the channel manager before the correlator reads
+  channel *c* for block *b* + 1, which is at least 10,240 - 151 = 10,089
+  clocks later at the nominal rate. The loops checker holds each dump to 10,000
+  clocks from arrival to finish, and the channel manager checker fails an
+  update that lands too late.
+* The channel manager may not write the settings, NCO words, start or
+  latch fields of a channel while its slot holds them (slot time 0 to
+  15). Writes for that channel wait, and all others proceed.
+* LATCH and TRK refer to block numbers. A LATCH decoded while block *n* is
+  the newest announced block applies to block *n* + 1 (or *n* + 2 when
+  block *n* + 1 is announced in the same clock). A TRK decoded then starts
+  at block *n* + 2, which leaves the TRK arithmetic and the start stage at
+  least a whole block to finish.
+
+Ingress
+-------
+
+The ingress (``ppy_ingress``) has three parts: the sample FIFO, the block
+buffers and the snapshot writer.
+
+Sample FIFO
+~~~~~~~~~~~
+
+``ppy_ingress_fifo`` is an 8-entry flop FIFO (``FIFO_DEPTH``) with 4-bit
+Gray pointers. There is no backpressure to the front end. A sample that
+finds the FIFO full, or the core in reset, is dropped, and the next sample
+that is written carries the gap bit. The core side reads whenever the FIFO
+is not empty, one sample a clock. At ten core clocks a sample the FIFO is
+almost always close to empty. The unit test also runs the front-end clock 1%
+fast and 1% slow against the core clock and checks each block.
+
+Block buffers
+~~~~~~~~~~~~~
+
+``ppy_ingress_blocks`` converts each sample to a 4-bit sign-magnitude pair
+(a 2-bit code *s*, *m* becomes *s*, 0, 0, *m*, the same level), numbers it
+with the 48-bit sample time {block index, sample index} and packs eight
+samples into a 64-bit word. Sample *n* of a word sits in bits 8\ *n* + 7 to
+8\ *n*, with I in the low nibble. Each eighth sample writes the word into
+the buffer being filled.
+
+There are two buffers, each a ``ppy_ram_1r1w`` of 128 × 64. The write of
+word 127 completes a block, and one clock later the ingress raises
+``ingress_corr_block_valid`` for one clock with the block index, the buffer
+number and the gap flag. Filling then moves to the other buffer. A
+front-end reset clears the sample index, and the same block number is
+refilled into the same buffer and marked as a gap block.
+
+Snapshot writer
+~~~~~~~~~~~~~~~
+
+``ppy_snapshot_writer`` serves the search. Its state machine has four
+states: ``IDLE``, ``ARMED`` (a capture was requested), ``RUN`` and
+``DRAIN`` (the last samples leave the pipeline). A capture starts at the
+first block start after the request, and that sample time is reported as
+S0. The pipeline takes one input sample a clock in four stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - sample levels, IF NCO phase (phase 0 at S0) and cos/sin table lookup
+   * - 2
+     - carrier wipe, two small products and one add per component
+   * - 3
+     - integrate and dump over D samples (a decimation of 0 sums 64)
+   * - 4
+     - requantize each sum against the threshold and pack 16 codes a word
+
+A front-end reset or a sample gap during ``RUN`` ends the capture with
+``ingress_search_capture_aborted``. An abort from the search stops the
+capture without that pulse, because the search already knows. The last word
+is padded with zero codes, and ``ingress_search_capture_done`` follows once
+the pipeline is empty.
+
+Checks
+~~~~~~
+
+``ppy_ingress_checker`` holds that the block valid is a one-clock pulse, the
+block index steps by one and the buffer alternates between announcements,
+and the correlator only reads the buffer announced last. For captures it
+holds that a capture starts only after a request, snapshot words come only
+inside a capture, a capture ends once (done or aborted), done comes after
+ceil(samples / 16) words, the capture settings stay stable during a
+capture, and the start, done and abort strobes last one clock.
+``ppy_ingress_fifo_checker`` holds that the FIFO is not written when full or
+read when empty, its occupancy stays within 8, and each pointer and
+synchronized pointer changes by at most one bit a clock.
+
+``make test-ingress`` runs nine cases on two seeds (blocks at the nominal
+clock ratio and at 1% either side, captures, front-end reset mid-block and
+mid-capture, core reset in mid-traffic with a read in the first clock after
+it, 2-bit samples, and a search abort). Both seeds pass with 39 blocks
+checked.
+
+Code memory
+-----------
+
+The code memory (``ppy_code_mem``) holds the code tables and turns the
+per-sample code positions from the correlator into replica bits. It has no code
+generators. Firmware loads the tables through the host.
+
+Tables
+~~~~~~
+
+The primary table is a ``ppy_ram_1p`` of 8,192 × 64 (512 kbit) and the
+secondary table a ``ppy_ram_1p`` of 1,536 × 64 (96 kbit). Both are one-port,
+so all clients go through a fixed-priority arbiter (``ppy_code_arbiter``)
+per table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Priority
+     - Primary table
+     - Secondary table
+   * - 1
+     - correlator streamers, the set being primed first
+     - correlator streamers, the set being primed first
+   * - 2
+     - search reads
+     - sync reads
+   * - 3
+     - host writes
+     - host writes
+
+The primed set goes ahead of the running set because its deadline is the
+slot start, while the running set always has at least 15 clocks left for
+its next word. Secondary words at or above 1,536 are not accessed. A host
+write there is dropped, and a sync read there returns zero.
+
+Streamers
+~~~~~~~~~
+
+There are two streamer sets. Each set has a primary streamer with eight
+lookups (one per sample of a group) and a secondary streamer with two (the
+secondary index before the group's code epoch and the one from it on). A
+prime (``corr_code_prime_valid``) loads the idle set with the next slot's
+code slot, chip and secondary index, and the group marked as a slot start
+switches the active set. A prime in the same clock as a slot start already
+goes to the set that the start leaves idle.
+
+A streamer (``ppy_code_streamer``) holds three 64-bit words: the current
+word, the next word and the first word of the code (the head). The head
+stays for the whole slot, so a wrap back to chip 0 always hits without the
+streamer knowing the code length. This is how a wrap inside a group of eight
+costs nothing. Each group moves the current word to the word of the last
+position in the group and asks for the word after it. A group advances by at
+most four chips (the code rate is below half a chip a sample), which gives
+the next word at least 15 groups to arrive.
+
+For example, an L5 code of 10,230 chips starts at word slot × 32. At four
+samples a chip a group may hold chips 10,229, 10,229, 10,229, 0, 0, 0,
+0, 1. The first three come from the current word (word 159 of the code) and
+the rest from the head word. The wrap mask of the group marks samples 3 to
+7, and sample 3 is the code epoch.
+
+Replica
+~~~~~~~
+
+A group is looked up in the clock it arrives, and its replica leaves
+``CODE_LATENCY`` = 3 clocks later, with no stall. ``ppy_code_replica`` forms
+the subcarrier and secondary terms in its first stage, combines them with
+the chip in the second and registers the result onto the port. BOC(1,1)
+takes its sign from bit 31 of the fraction. For TMBOC the 33-bit mask from
+the host, indexed by each sample's mask index, selects the BOC(6,1) sign,
+which is bit 8 of 12 × frac[31:24] and is built as bit 6 of 3 × frac[31:24]
+(one add) to avoid a multiplier.
+
+Checks
+~~~~~~
+
+``ppy_code_mem_checker`` holds that the replica valid follows each group by
+``CODE_LATENCY`` clocks, each table grants at most one client and
+only one that asked, a correlator request is granted at once on either table,
+a slot start comes at least ``PRIME_LEAD_CLOCKS`` (8) clocks after its
+prime, no group comes before the first prime, the chip of a prime lies inside
+the code and its secondary index and code inside the secondary table, sync
+read data comes one clock after the accept, no port is ready in reset, and
+a host write is only taken when offered. ``ppy_code_streamer_checker`` holds
+that each used lookup finds a valid word, the window only moves to a word
+already fetched, and a fetch request waits fewer than 4 clocks.
+
+``make test-code-mem`` runs 12 cases on two seeds (long and short codes,
+wraps at every sample position, secondary word crossings, back-to-back
+slots at the minimum lead, background host writes, a TMBOC mask change and
+a core reset in mid-traffic). Both seeds pass. The longest wait of a host
+write was 6 and 7 clocks on the two seeds.
+
+Correlator
+----------
+
+The correlator (``ppy_correlator``) runs the slot schedule and holds the
+accumulation state of all channels between blocks. Only one channel is in the
+datapath at a time, and its state comes from the context RAM at the start of
+its slot and goes back at the end.
+
+Context
+~~~~~~~
+
+The context of a channel (``corr_ctx_t``) is 611 bits: the five complex
+32-bit sums, the prompt I of the running code period (for the sync), the
+last 31 replica bits, the NCO words of the previous block, the generation
+and task number, the period count and interval flags, the code state (chip,
+fraction, mask index, secondary index, epoch at the block's first sample)
+and the carrier phase and cycle count. It lives in a ``ppy_ram_1r1w`` of
+``NUM_CHANNELS`` words, read at slot time 0 and written at slot time 151.
+Because the write of slot *c* falls inside slot *c* + 1, the read and the
+write always address different channels.
+
+Slot timeline
+~~~~~~~~~~~~~
+
+Slot time counts clocks from the context read of the slot. The constants are in
+``ppy_corr_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot time
+     - What happens
+   * - 0
+     - context read and manager slot read (``corr_mgr_slot_read``), busy window opens
+   * - 1
+     - context and slot struct captured
+   * - 2
+     - start and run decision, setup register loaded, LATCH record formed
+   * - 3
+     - code prime to the code memory, epoch scout starts
+   * - 4 to 13
+     - scout bisection, one step a clock
+   * - 9
+     - code NCO loaded
+   * - 12 to 143
+     - 132 code groups to the code memory
+   * - 14
+     - swap decision, replica window loaded from the saved history
+   * - 15
+     - swap report to the manager, first replica group back, last busy clock
+   * - 18
+     - carrier NCO loaded and buffer reads enabled (words 0 to 127 in clocks 19 to 146)
+   * - 19
+     - datapath parameters held for the rest of the slot
+   * - 20
+     - accumulators loaded from the context
+   * - 23 to 150
+     - groups 0 to 127 accumulated, dumps and sync prompts sent
+   * - 136
+     - next slot starts
+   * - 151
+     - context writeback (slot time 15 of the next slot)
+
+The overlap is safe because the next slot only uses the setup stage, the
+idle streamer set and the code NCO before its clock 18, and this slot has
+finished with the code NCO (last group out at 143) and the carrier NCO
+(last group at 146) by then.
+
+Setup and the epoch scout
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ppy_corr_setup`` reads the slot struct from the manager and the context. A
+channel whose TRK start block is this block starts from the init fields
+(chip, fraction, mask index from TRK, carrier phase 0, first of task and
+first of generation set), and any other running channel continues from its
+context. Setup also forms the NCO steps *n* × word for *n* = 1 to 8, each
+with one add (for example 7\ *f* = 8\ *f* - *f*). The NCOs need no
+multiplier.
+
+A pending shadow swap must be decided before the datapath reaches the epoch,
+and the manager must hear about it inside the busy window. The scout finds
+the first code epoch of the block by bisection on the code NCO: the residual
+starts at frac - (len - chip) × 2\ :sup:`32` and takes rate × 2\ :sup:`b`
+for *b* = 9 down to 0 while it stays negative. The count of steps taken is
+the last sample before the wrap. An epoch more than 511 chips away cannot
+fall in the block, because the code rate is below half a chip a sample.
+
+For example, an L5 channel at four samples a chip (rate 2\ :sup:`30`) sits
+at chip 10,200 with fraction 0 at the block start. The residual starts at
+-30 × 2\ :sup:`32`, the bisection ends with a count of 119 (119 × 0.25 =
+29.75 chips), and the epoch is sample 120, which is group 15, position 0.
+
+The swap is taken when the shadow is pending, the block has an epoch and
+the condition holds (any code epoch, or a secondary epoch when the channel's
+secondary index is about to wrap). The report goes to the manager at slot
+time 15 with the new generation and the sample time of the epoch.
+
+Code NCO
+~~~~~~~~
+
+``ppy_corr_code_nco`` moves a base code state by eight samples a clock for
+132 groups (samples 0 to 1,055), four groups ahead of the data so that the
+early taps find their replica. The base loop is the tightest loop in the
+correlator: a 32-bit fraction add whose carry picks one of four chip
+candidates (with and without the carry, with and without the wrap), all
+formed from the precomputed advance minus len while the carry settles. Two
+more stages expand each base into eight samples. The first forms the
+fraction sums and chip advances of samples 1 to 8, and the second the chip
+with wrap, the mask index and the epoch marks. The base state of group 128
+(the first sample of the next block) goes to the context.
+
+Carrier NCO
+~~~~~~~~~~~
+
+``ppy_corr_carrier_nco`` moves the base phase by 8 × freq a clock. Each
+sample adds its precomputed *n* × freq to get its table index
+(phase bits 31:27). The cycle count takes the carry of the base add one
+clock later, and each stage holds one 32-bit add.
+
+Datapath
+~~~~~~~~
+
+The datapath takes one group of eight samples a clock through five stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Module
+     - Work
+   * - read
+     - block buffer
+     - one 64-bit word of the announced buffer
+   * - wipe and select
+     - ``ppy_corr_wipe``, ``ppy_corr_replica``
+     - levels times the ±16 cos/sin entries (10-bit results), and tap bits selected from the replica window
+   * - sign
+     - ``ppy_corr_mac``
+     - sign flip by the tap bit and the first level of the adder tree, split at the epoch
+   * - tree
+     - ``ppy_corr_mac``
+     - remaining tree levels, giving the leading, trailing and total sums of each tap (14 bits)
+   * - accumulate
+     - ``ppy_corr_accum``
+     - 32-bit accumulation, interval close and dump
+
+The replica window (``ppy_corr_replica``) is nine groups (72 bits), four on
+either side of the group being correlated, so every tap up to 31 samples
+away is a plain bit select. Before the first replica arrives it is loaded
+with the 31 replica bits that the previous block of the channel left in its
+context, and after the last group the last 31 bits go back to the context.
+Saving them is what lets a slot generate only 1,056 replica samples and fit
+in 136 clocks (design review, DR-14). Spacings can differ per sample within a group, because a swap applies the
+new spacing from the epoch sample on.
+
+A group with a code epoch is split by the ``after_epoch`` mask. If the epoch
+is at position 5, samples 0 to 4 are the leading part, which closes the code
+period, and samples 5 to 7 the trailing part, which starts the next. The
+accumulator closes the interval when the period ends it, when a swap lands
+on the epoch (a truncated dump if the period count is short), or at the
+first epoch of a channel, which only opens an interval. A dump is the
+running sums plus the leading part. The sums then restart with the trailing
+part. A dump at sample 0 of a block carries the NCO words of the previous
+block, because its last sample used them.
+
+Each epoch after the first also sends the prompt I of the period just
+ended to the sync (``corr_sync_prompt``).
+
+Dumps go out through a one-entry register with valid and ready. The loops
+always have room in normal operation, and a dump that finds the previous one
+still waiting would be lost, which the checker reports. LATCH records go to
+the host the same way.
+
+The schedule also reports the clock count of each block, from the announcement
+to the last writeback, on ``corr_host_block_clocks``. The host shows the
+last and the largest count in ``BLOCK_CLOCKS``, where firmware can read the
+load of a running block.
+
+Checks
+~~~~~~
+
+``ppy_correlator_checker`` holds the schedule and the handshakes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Holds that
+   * - ``a_slot_length``, ``a_slot_order``, ``a_slot_missing``
+     - slots are 136 clocks apart, in channel order, with none missing
+   * - ``a_block_before_read``
+     - the manager hears of a block one clock before the first slot read
+   * - ``a_block_budget``, ``a_block_report``
+     - no block runs 7,000 clocks or more
+   * - ``a_block_overrun``
+     - no block arrives while the previous one is still running
+   * - ``a_read_is_busy``, ``a_swap_is_busy``
+     - the slot read and the swap report fall inside the channel's busy window
+   * - ``a_prime_lead``, ``a_replica_latency``
+     - a slot's first group follows its prime by 9 clocks, and the replica follows each group by ``CODE_LATENCY``
+   * - ``a_one_epoch_per_group``
+     - a group holds at most one code epoch (a code of at least four chips)
+   * - ``a_one_dump_pending``, ``a_dump_stable``, ``a_one_record_pending``, ``a_record_stable``
+     - no dump or LATCH record is produced while the previous one waits, and a waiting one holds
+   * - ``a_scout_first_epoch``, ``a_scout_epoch_found``
+     - the scout and the code NCO agree on the first epoch of the block
+   * - ``a_one_epoch_per_block``
+     - a channel has at most one code epoch per block
+   * - ``a_swap_at_scout_epoch``
+     - a swap is applied at the epoch it was reported for
+
+Note that ``a_one_epoch_per_block`` makes a code period of at least 1,024
+samples a requirement of the correlator. All codes the requirements name
+has a period of at least 1 ms (40,920 samples), and the specification has
+TRK reject a code rate above len × 2\ :sup:`22` (``BAD_RATE``) for this
+reason. The channel manager RTL does not make that check yet.
+
+``make test-correlator`` runs the unit against a per-sample model of the
+tracking arithmetic written from the specification, four runs at 4
+channels and two at 48, two of them with a core reset in mid-traffic. All
+six pass (795,304 checks). The longest block was 6,545 clocks at 48
+channels and 561 at 4 channels, which matches 2 + (``NUM_CHANNELS`` - 1)
+× 136 + 151 in both cases.
+
+Loops
+-----
+
+The loops unit (``ppy_loops``) turns each dump into a DUMP record and,
+unless the dump is truncated, an NCO update and an UPDATE record. Its
+arithmetic is defined bit for bit in the Loop arithmetic section of the
+specification. This section is about how it is built.
+
+Dump queue and state
+~~~~~~~~~~~~~~~~~~~~
+
+Dumps queue in a ``ppy_ram_1r1w`` FIFO of ``NUM_CHANNELS`` entries of 565
+bits, one block's worth, and the correlator is not held off. Filter state
+lives in a ``ppy_ram_1p`` of ``NUM_CHANNELS`` entries of 265 bits
+(``loop_state_t``: the three 64-bit integrators, the last carrier word, the
+stored prompt for the FLL, a valid bit and the task number). A dump is
+taken only when the output FIFOs can hold its results. The control sequence
+per dump is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Work
+   * - ``S_IDLE``
+     - pop the dump FIFO when it is not empty and the record FIFO has two free entries and the update FIFO one
+   * - ``S_DUMP``
+     - dump arrives from the FIFO RAM and the state RAM read is issued
+   * - ``S_STATE``
+     - DUMP record pushed and reseed decided, a truncated dump ends here
+   * - ``S_START``
+     - engine started
+   * - ``S_RUN``
+     - wait for the engine, then write the state back and push the update and UPDATE record
+
+Loop engine
+~~~~~~~~~~~
+
+``ppy_loop_engine`` runs one fixed micro-program of 68 operations per dump
+over a register file of 50 registers of 64 bits. Operations issue in order,
+one a clock, and an operation waits only while one of its registers has a
+result pending. Independent steps therefore overlap in the pipelines. Four
+pipelined units share the work:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stages
+     - Work
+   * - multiplier
+     - 3
+     - operands, then one 17 × 17 product, then normalize (gain products) or shift (filter terms)
+   * - adder
+     - 3
+     - operands, then one 64-bit add or subtract (or the largest of four magnitudes for a normalization), then clamp, round or normalize shift
+   * - gain table
+     - 2
+     - registered ROM row (``ppy_loop_gain_table``), then coefficient select
+   * - CORDIC
+     - 18
+     - input register, 16 iterations one a stage (``ppy_loop_cordic``), rounding and output register
+
+The gain ROM is generated by ``dv/unit/loops/gen_gain_table.py``, which
+also writes the table in the specification. The wide product of the carrier
+word change and the carrier ratio (32 × 32 bits) is split into four 16 × 16
+products that the program adds in turn, so no stage in the unit holds more
+than one 17 × 17 product or one 64-bit add.
+
+Outputs
+~~~~~~~
+
+Records and updates leave through two 4-entry flop FIFOs (``ppy_loop_fifo``)
+with valid and ready. The DUMP record of a dump always enters its FIFO
+before the UPDATE record.
+
+``make test-loops`` sends 48 dumps back to back while the host refuses
+records for 400 clocks, and they drain in 5,624 clocks (seed 4). The unit
+must finish each dump within 10,000 clocks of its arrival to meet the NCO
+update rule, which leaves a wide margin.
+
+Checks
+~~~~~~
+
+``ppy_loops_checker`` holds that a dump is only offered while the dump
+FIFO has room, the FIFO level stays within ``NUM_CHANNELS`` and no pop meets
+an empty FIFO, the output FIFOs do not overflow, the engine only starts when
+idle, a waiting update or record holds its value, and each dump finishes
+within 10,000 clocks of its arrival.
+
+``make test-loops`` also checks all outputs bit-exactly against a C++
+model written from the specification and measures the loop noise
+bandwidths. The measured figures are in the Measured loop behaviour table
+of the specification.
+
+Channel manager
+---------------
+
+The channel manager (``ppy_chan_mgr``) executes TRK, RECFG, STOP and LATCH,
+keeps the settings, generation, task number and NCO words of all channels, and
+is the only writer of the slot struct that the correlator reads.
+
+State
+~~~~~
+
+Per-channel state is kept in flop arrays, because the correlator reads any
+channel's slot struct (513 bits, ``chan_slot_t``) in one clock and the
+loops and commands write different fields at the same time. Each channel
+has a state (idle, tracking, syncing), active settings (``chan_settings_t``,
+144 bits), the shadow fields a RECFG replaces, a 4-bit shadow version, the
+generation and task number, the carrier and code words, the TRK init
+fields and start block, the latch fields and the samples per chip of the
+descriptor.
+
+Executor
+~~~~~~~~
+
+Commands run one at a time through ``EX_IDLE``, ``EX_DECODE``,
+``EX_CHECK``, ``EX_TRK``, ``EX_COMMIT`` and ``EX_LATCH``. The manager is
+ready for a command only in ``EX_IDLE``, and every command ends in exactly
+one acknowledgment. The checks need len × samples per chip × tcoh and each
+bandwidth × tcoh_samples, and a 4-stage check pipeline (``CHECK_STAGES``)
+forms them, one product deep a stage, before ``EX_CHECK`` reads the
+result.
+
+TRK arithmetic runs in ``ppy_chan_mgr_trk``, all serial: a shift-add
+multiplier forms Doppler × ratio and then rate × Δ with one 34-bit add a
+clock, and two restoring reducers take the chip modulo len and modulo 33.
+From the step counts of its state machine a TRK takes 115 clocks from start
+to done. A TRK that fails the rate or reference-time check skips the
+propagation.
+
+Start, swaps and updates
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+An accepted TRK goes into a one-entry start stage with start block
+block_now + 2. It lands (writes the settings, words and init fields of the
+channel) as soon as an idle channel is not protected, and for a running
+channel only after the correlator has read that channel for the block
+before the start block. So a re-tasked channel keeps its old task and
+generation up to its start block. For example, a TRK decoded while block
+1,000 is the newest block starts at block 1,002, and its acknowledgment
+says so. A second TRK waits in ``EX_DECODE`` until the first one has
+landed.
+
+Writes to a channel are held back while it is protected, which is from its
+slot read to the end of its busy window (slot time 0 to 15). A RECFG that
+arrives in the slot of a pending swap is therefore written after the slot,
+and the swap report names the shadow version the correlator was given
+(design review, DR-7).
+
+A swap report updates the generation and copies the shadow into the active
+settings. SWAP records wait in a 4-entry queue for the host. An NCO update
+is taken when its channel is not protected, and dropped (and counted) when
+its task number is no longer the channel's, so a late update cannot reach a
+re-tasked channel (design review, DR-8).
+
+LATCH arms the latch fields of each running channel in the mask with the
+next block number. It writes channels as they leave protection and is
+acknowledged when the whole mask is written.
+
+SYNC, ACQ and ABORT are acknowledged ``UNSUPPORTED`` until the search and
+sync ports are added to the manager.
+
+Checks
+~~~~~~
+
+``ppy_chan_mgr_checker`` holds that commands and acknowledgments pair one
+to one with matching ID and opcode, a waiting acknowledgment or SWAP record
+holds, no guarded write hits a channel whose slot is busy or being read, an
+update from a dump of block *b* lands before the channel's read of block
+*b* + 1, a swap report matches the pending shadow and its version, the SWAP
+queue does not overflow, each channel is read once a block, no channel is
+read after its start block with the start still pending, and a TRK lands
+before its start block is read.
+
+``make test-chan-mgr`` sends random commands against a stand-in for the
+correlator and the loops, four seeds at 8 channels and two at 48. All six
+runs pass (84,753 checks).
+
+Secondary sync
+--------------
+
+The sync unit (``ppy_sec_sync``) folds the prompt I of syncing channels into
+per-bit sums and correlates them with the secondary code at every delay.
+Its arithmetic is defined in the Secondary sync arithmetic section of the
+specification. The RTL and a unit testbench are written. The unit is not
+yet connected at the top level, and the channel manager does not yet send
+it jobs.
+
+Accumulation
+~~~~~~~~~~~~
+
+A job table in flops holds the job of each channel (task, length, slot, K,
+entry and period counters). A prompt of a channel with a job is scaled to 16
+bits (>>> 8 with saturation) and becomes a pool operation. The pool is a
+``ppy_ram_1p`` of (``NUM_CHANNELS`` + 16) × 128 entries of 19 bits. Channel
+*c* owns region *c* for codes up to 128 bits, and the 16 spare regions serve
+one longer code at a time. A first-period prompt writes its entry in one
+pool clock, and a later one reads, adds and writes in two. Operations queue
+in a flop FIFO of ``NUM_CHANNELS`` entries and hold the pool port whenever
+they have work. No prompt is lost at the rate of at most one prompt per
+channel per block.
+
+Correlation engine
+~~~~~~~~~~~~~~~~~~
+
+``ppy_sec_sync_engine`` serves finished jobs one at a time, in round-robin
+channel order. It works in passes of 16 delays with 16 accumulators of 30
+bits. A pass shifts 16 code bits into a window (16 clocks) and then reads
+one pool entry and one code bit a clock while the 16 accumulators add or
+subtract the entry. After a pass the accumulators shift out one a clock
+into the peak tracker while the next pass fills its window. The peak
+tracker keeps the largest magnitude with its delay and sign and the second
+largest, and a tie keeps the lower delay.
+
+A job therefore takes ceil(Ns / 16) × (Ns + 16) engine clocks, plus clocks
+that the accumulation takes from the pool and clocks spent waiting for code
+words. For Ns = 1,800 that is 113 × 1,816 = 205,208 clocks, about 0.5 ms,
+against 36 s of accumulation for an L1C pilot at K = 2.
+
+Code bits come from ``ppy_sec_sync_code``, which fetches secondary words in
+order through the sync read port of the code memory into a ring of four
+words and streams the code as an endless circle. The epoch time of each
+job's first prompt is kept in a ``ppy_ram_1r1w`` of ``NUM_CHANNELS`` × 48
+for the SYNC record. The result waits in output registers until both the
+manager and the host have taken it.
+
+Checks
+~~~~~~
+
+``ppy_sec_sync_checker`` holds that nothing is accepted or offered in reset,
+a pool operation always finds room in the FIFO, the engine only reads the
+pool when accumulation leaves the port free, the length of a job is 2 to
+1,800 and K is not 0, a second long job is not accepted while the spare
+regions are busy, results, records and code requests hold until taken, and
+code reads stay inside the secondary table.
+
+Search
+------
+
+The search is defined in the Search section of the specification. Its RTL
+is written up to the main passes: command checks, queue, capture,
+snapshot RAM, replay, lane array, power unit, peak list, handoff
+arithmetic, result table and record. The unfolding and refinement
+post-passes are not yet written. The unit is not yet in the build lists or
+connected at the top level, and its testbench is not written (a NumPy
+reference for it is being written).
+
+Commands and sequencer
+~~~~~~~~~~~~~~~~~~~~~~
+
+``ppy_search`` checks an ACQ in a two-stage pipeline, the first for the
+field checks and the second for the products (coherent samples and
+snapshot size), and takes one command at a time. Accepted ACQs wait in a
+4-entry flop queue (``QUEUE_DEPTH``). Acknowledgments leave through an
+8-entry FIFO (``ACK_FIFO_DEPTH``), and a command is only taken while that
+FIFO has room for the most acknowledgments one command can cause (an ABORT
+with a full queue). ABORT does not enter the queue. It stops the running
+search in the clock it arrives and then drains the queue as ``ABORTED``.
+
+A search steps through ``S_START``, capture (``S_CAPTURE_REQUEST``,
+``S_CAPTURE``), per-bin setup (``S_SIDEBAND``, ``S_SETUP_CARRIER``,
+``S_SETUP_DOPPLER``, ``S_SETUP_RATE``, ``S_PRELOAD``), ``S_PASSES``,
+``S_DRAIN``, ``S_SORT``, four handoff states per peak and ``S_RECORD``.
+The setup and handoff products (Doppler × D, Doppler × ratio, rate × D)
+go through one serial multiplier that takes eight bits of the unsigned
+operand a clock, with each partial product registered before the add. The
+setup of the next bin runs while the passes of the current bin replay.
+
+Snapshot and replay
+~~~~~~~~~~~~~~~~~~~
+
+The snapshot is a ``ppy_ram_1p`` of 16,384 × 64 (``SNAP_WORDS``), which
+holds 2\ :sup:`18` snapshot samples of 4 bits. The capture writes it one
+word at a time as the snapshot writer delivers words. During passes it is
+read every clock at address sample / 16, and a registered replay stage
+picks the code of the sample. Samples are replayed one a clock, and passes run
+back to back.
+
+Lane array
+~~~~~~~~~~
+
+Each replayed sample is wiped at the carrier of its half of the array (two
+NCOs, one per half, which differ only in sideband mode) and then reaches
+the lanes through one register per segment. There are 16 segments
+(``NUM_SEGMENTS``), so no register drives more than 32 lanes at 512 lanes.
+Lane *l* adds replica stage *l* times the wiped sample into 28-bit coherent
+I and Q sums. At the end of a coherent interval every lane copies its sums
+into a capture register in one clock, and the capture chain then shifts out
+one lane a clock towards the power unit. Lane state is in flops, with a
+4-bit active and shadow replica stage and four 28-bit sums per lane. The
+lane array clock comes from ``ppy_clock_gate`` and stops when no search
+runs.
+
+The active replica register takes the shadow at a pass boundary, marked by
+the ``swap`` flag that travels with the samples, and passes run back to
+back. In sideband mode the replica chain splits into two halves that are
+fed the same replica.
+
+Replica streams
+~~~~~~~~~~~~~~~
+
+``ppy_search_replica`` has two stream units that take turns. The running
+unit feeds the active register one value a clock, and the other fills the
+shadow register for the next pass, either from a new start phase (a new
+bin) or from a copy of the running unit (the next group of the same bin).
+Each unit has up to four fold sub-streams, each with its current and next
+code word read through the search port of the code memory. A sub-stream
+needs a new word every 64 chips, and at one chip a sample that is one word
+every 64 clocks. Even fold 4 with both units busy asks for at most eight
+words in 64 clocks.
+
+Power and peaks
+~~~~~~~~~~~~~~~
+
+``ppy_search_power`` takes one captured lane a clock through four stages:
+scale and saturate to 16 bits (and read the old sum of the lane), square both
+components (one 16 × 16 product each), add and drop 7 bits, then the
+saturating add and write back. Each pass in flight owns one of two banks,
+each a ``ppy_ram_1r1w`` of ``NUM_LANES`` × 32, and the peak scanner
+(``ppy_search_peaks``) reads the finished bank of one pass while the power
+unit fills the other. The scanner reads the bank in lane order, forms the
+cell values, finds local maxima and updates the list of four peaks in two
+clocks. Two local maxima cannot be adjacent, and a candidate therefore does not
+meet a list that the one before it is still changing.
+
+Timing
+~~~~~~
+
+A pass takes *N* clocks for *N* snapshot samples. For the full L5 search of
+the requirement (21 bins, 40 groups of 512 phases, *N* = 204,600, spc 2,
+fold 1) the main passes take 840 × 204,600 = 171,864,000 clocks, or
+0.42 s, from the pass formula of the specification. No cycle count has
+been measured.
+
+Checks
+~~~~~~
+
+``ppy_search_checker`` holds that acknowledgments, records and code
+requests hold until taken, the queue and the acknowledgment FIFO stay
+within their depths, the replay does not wait for a replica value, the shadow
+is full at each swap, and the scanner does not read the bank being summed.
+
+Host
+----
+
+The host (``ppy_host``) is the firmware's view of the block: the AXI4-Lite
+register file, the command queue and dispatcher, the record path and the
+AXI4 write master.
+
+Registers
+~~~~~~~~~
+
+``ppy_host_regs`` takes AW and W into one-entry holding registers on their
+own, and a write executes once both are held and no B response waits. A
+read that meets an executing write waits one clock and returns the
+written value. A ``CODE_DATA_HI`` write is held until the code memory takes
+the word, and only then does its B response go out. The table write is
+therefore finished when firmware sees the response. Interrupt bits are set
+by events and cleared by writing 1, and an event in the clock of the clear
+wins.
+
+Command path
+~~~~~~~~~~~~
+
+A push copies the opcode and the six argument words into a 16-entry queue
+(``ppy_host_cmd_queue``, a ``ppy_ram_1r1w`` of 16 × 216 bits, which stays in
+flops) and assigns the command ID. The dispatcher (``ppy_host_dispatch``)
+takes one command at a time through ``DISPATCH_FETCH`` and then
+``DISPATCH_SEND_MGR`` or ``DISPATCH_SEND_ACK``. It makes the checks that
+belong to the host (opcode, channel range, descriptor) and answers failed
+commands itself. With the command in the dispatcher, 17 pushes are taken
+before the first refusal.
+
+Acknowledgments from the manager and the dispatcher are turned into ACK
+records by ``ppy_host_ack``, which serves the two alternately when both
+wait. The manager input does not wait on the dispatcher, so a dispatcher
+held on the command port of the manager cannot block acknowledgments from
+the manager.
+
+Record path
+~~~~~~~~~~~
+
+``ppy_host_record_fifo`` serves the record sources round robin, one record a
+clock, and each stored record takes the next sequence number. The sources
+today are ACK, channel manager (SWAP), correlator (LATCH) and loops (DUMP,
+UPDATE). The search and sync add theirs when they join. A record that finds
+the FIFO full is taken from its source and dropped. Drops are counted, and
+the first free entry after a drop goes to an OVERFLOW record ahead of all
+sources. The FIFO holds 64 records as eight banks of 64 × 64 bits, one per
+beat, and the writer reads a record beat by beat.
+
+``ppy_host_ring_writer`` launches a burst when the ring has room and the
+FIFO has a record, with up to four bursts outstanding. Each of the eight
+beats goes from the FIFO banks through a two-entry skid buffer, and W does not
+wait on a RAM read once the slave is ready. ``RING_DONE`` moves only on
+OKAY responses, which come back in order on ID 0. The ring level and slot
+address are registered and lag their inputs by up to two clocks, so a
+2-clock settle count keeps launches off until they have caught up. An error
+response stops launches, lets the bursts already issued finish, counts
+them as dropped and rewinds the ring index to ``RING_DONE``.
+
+Checks
+~~~~~~
+
+``ppy_host_checker`` holds that nothing is ready or valid in reset, slave
+responses and master requests hold until taken, ``wlast`` comes exactly on
+the eighth beat, at most four bursts are outstanding, the queue and FIFO
+stay within their depths, each command leaves the dispatcher once and in
+push order, the manager acknowledges only the command it holds, and each
+acknowledgment taken becomes one ACK record.
+
+``make test-host`` runs 11 tests on each of three seeds, and all 33 pass.
+
+Interfaces between units
+------------------------
+
+Signal names follow source_destination_meaning. All interfaces are on
+``core_clk``. "Fixed" means the receiver cannot refuse, and the timing rule
+says what the sender guarantees instead.
+
+Ingress to correlator
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``ingress_corr_block_valid``, ``ingress_corr_block``
+     - one-clock pulse per block with index, buffer and gap flag
+   * - ``corr_ingress_read_en``, ``corr_ingress_read_buffer``, ``corr_ingress_read_addr``
+     - read of one 64-bit word of a buffer
+   * - ``ingress_corr_read_data``
+     - the word, one clock after the read
+
+Flow control is fixed in both directions. The correlator must finish with a
+buffer within one block period, and it reads only the buffer announced
+last.
+
+Ingress and search
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``search_ingress_capture_start``, ``search_ingress_capture_cfg``
+     - capture request with samples, decimation, IF word and threshold, held stable during the capture
+   * - ``search_ingress_capture_abort``
+     - stops an armed or running capture at once
+   * - ``ingress_search_capture_started``, ``ingress_search_capture_s0``
+     - the capture began at the block start S0
+   * - ``ingress_search_snap_valid``, ``ingress_search_snap_data``
+     - one snapshot word, valid only
+   * - ``ingress_search_capture_done``, ``ingress_search_capture_aborted``
+     - the capture ended normally or by a front-end reset or gap
+   * - ``ingress_search_gap``
+     - a sample gap or front-end reset was seen
+
+Flow control is valid only. Snapshot words come at most one per 16 × D
+input samples, and the search must take each one. At the top level the
+search side is tied off until the search joins.
+
+Correlator and code memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``corr_code_prime_valid``, ``corr_code_prime``
+     - code settings, chip and secondary index of the next slot, for the idle streamer set
+   * - ``corr_code_group_valid``, ``corr_code_group_start``, ``corr_code_group``
+     - chip, fraction bits, mask index, secondary indices and wrap mask of eight samples, with start marking a slot's first group
+   * - ``code_corr_replica_valid``, ``code_corr_replica``
+     - eight replica bits, ``CODE_LATENCY`` (3) clocks after their group
+
+Flow control is fixed. A slot start must come at least
+``PRIME_LEAD_CLOCKS`` (8) clocks after its prime, and the correlator
+gives 9. The code memory does not stall a group.
+
+Correlator and channel manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``corr_mgr_block_valid``, ``corr_mgr_block``
+     - a new block, one clock before its first slot read
+   * - ``corr_mgr_slot_read``, ``corr_mgr_slot_channel``
+     - slot read, answered by ``mgr_corr_slot`` in the next clock
+   * - ``mgr_corr_slot``
+     - ``chan_slot_t``: enable, task, init fields, active and shadow settings, shadow version and condition, NCO words, latch fields
+   * - ``corr_mgr_slot_busy``, ``corr_mgr_slot_busy_channel``
+     - the busy window of the channel, slot time 0 to 15
+   * - ``corr_mgr_swap_valid``, ``corr_mgr_swap``
+     - a shadow swap was decided: channel, new generation, epoch time, shadow version
+
+Flow control is fixed. The manager must not change the slot fields of a channel
+from its read to the end of its busy window. A swap report always falls
+inside the busy window.
+
+Correlator to loops
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``corr_loops_dump_valid``, ``loops_corr_dump_ready``, ``corr_loops_dump``
+     - ``dump_t``: five complex sums, NCO words, loop settings, carrier ratio, flags, epoch time, generation, task, channel
+
+Flow control is valid and ready. The loops are ready whenever their FIFO of
+``NUM_CHANNELS`` entries has room, which it always has because at most one
+dump per channel arrives per block and the loops finish each within 10,000
+clocks.
+
+Correlator to sync
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``corr_sync_prompt_valid``, ``corr_sync_prompt``
+     - ``epoch_prompt_t``: prompt I of the code period just ended, epoch time, task, channel
+
+Flow control is valid only, at most one prompt per channel per block. The
+sync takes each prompt into its FIFO. At the top level this output is not
+yet used.
+
+Loops to channel manager
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``loops_mgr_update_valid``, ``mgr_loops_update_ready``, ``loops_mgr_update``
+     - ``nco_update_t``: carrier and code words, dump block, task, channel
+
+Flow control is valid and ready. The manager refuses an update only while
+its channel is protected or a TRK is landing on it. An update from a dump of block *b* must land
+before the channel's slot read of block *b* + 1.
+
+Channel manager and sync
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``mgr_sync_job_valid``, ``sync_mgr_job_ready``, ``mgr_sync_job``
+     - ``sync_job_t``: start or cancel a channel's job with its task, slot, length and K
+   * - ``sync_mgr_long_busy``
+     - the spare regions hold a long job
+   * - ``sync_mgr_result_valid``, ``mgr_sync_result_ready``, ``sync_mgr_result``
+     - ``sync_result_t``: channel, task, delay, polarity, peak and second peak
+
+Flow control is valid and ready. The sync is ready for jobs whenever it is
+out of reset. These ports exist on the sync unit only, and the manager
+side is not yet written.
+
+Sync and search to code memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``sync_code_read_valid``, ``code_sync_read_ready``, ``sync_code_read_addr``
+     - read of one secondary word
+   * - ``code_sync_read_data_valid``, ``code_sync_read_data``
+     - the word, one clock after the accept
+   * - ``search_code_read_valid``, ``code_search_read_ready``, ``search_code_read_addr``
+     - read of one primary word
+   * - ``code_search_read_data_valid``, ``code_search_read_data``
+     - the word, one clock after the accept
+
+Flow control is valid and ready, with ready meaning the grant. A request
+holds its address until granted. Both are tied off at the top level today.
+
+Host and channel manager
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``host_mgr_cmd_valid``, ``mgr_host_cmd_ready``, ``host_mgr_cmd``
+     - ``cmd_t``: command ID, opcode, six argument words and the named descriptor
+   * - ``mgr_host_ack_valid``, ``host_mgr_ack_ready``, ``mgr_host_ack``
+     - ``ack_t``: one per command, with status, channel, generation, detail and start block
+
+Flow control is valid and ready. The manager holds one command at a time,
+and its acknowledgment does not wait on a new command.
+
+Host and search
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``host_search_cmd_valid``, ``search_host_cmd_ready``, ``host_search_cmd``
+     - ``cmd_t`` of an ACQ or ABORT
+   * - ``search_host_ack_valid``, ``host_search_ack_ready``, ``search_host_ack``
+     - ``ack_t``, one per command, for an ACQ once its outcome is known
+   * - ``host_search_threshold``
+     - snapshot requantization threshold from ``SNAP_THRESHOLD``
+   * - ``search_host_snapshot_valid``, ``search_host_acq_done``
+     - snapshot state for ``STATUS`` and the ``ACQ_DONE`` event
+
+Flow control is valid and ready. The search takes one command at a time and
+only while its acknowledgment FIFO has room, and the dispatcher may have
+to wait for it. These ports exist on the search only, and the host side is not
+yet written.
+
+Channel manager and search
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``mgr_search_lookup_valid``, ``mgr_search_lookup_tag``, ``mgr_search_lookup_peak``
+     - lookup of one peak of a result by ACQ tag, for TRK with from_acq
+   * - ``search_mgr_lookup_valid``, ``search_mgr_lookup_found``, ``search_mgr_lookup``
+     - the answer one clock later, with ``acq_handoff_t`` (reference time, code slot and length, descriptor, chip, fraction, Doppler word)
+
+Flow control is fixed. A lookup is always answered, and found is low for a
+missing tag or an invalid peak. The manager side is not yet written.
+
+Records to the host
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Signals
+     - Records
+   * - channel manager
+     - ``mgr_host_record_valid``, ``host_mgr_record_ready``, ``mgr_host_record``
+     - SWAP
+   * - correlator
+     - ``corr_host_record_valid``, ``host_corr_record_ready``, ``corr_host_record``
+     - LATCH
+   * - loops
+     - ``loops_host_record_valid``, ``host_loops_record_ready``, ``loops_host_record``
+     - DUMP, UPDATE
+   * - sync
+     - ``sync_host_record_valid``, ``host_sync_record_ready``, ``sync_host_record``
+     - SYNC (not yet connected)
+   * - search
+     - ``search_host_record_valid``, ``host_search_record_ready``, ``search_host_record``
+     - ACQ (not yet connected)
+
+A record is a ``record_t`` of 512 bits, one ring slot. The source fills
+everything but the sequence number. Flow control is valid and ready, and a
+waiting record holds its value. The host takes a record in each clock it
+is granted, also when the FIFO is full (the record is then dropped and
+counted). No source is held up by a full ring.
+
+Host to code memory and to the units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``host_code_write_valid``, ``code_host_write_ready``, ``host_code_write``
+     - one 64-bit table word with its address and table select
+   * - ``host_cfg``
+     - 2-bit sample mode, UPDATE record enable, BOC mask and snapshot threshold
+   * - ``ingress_host_sample_time``
+     - sample time of the next sample, for record headers and ``SAMPLE_TIME``
+
+Table writes are valid and ready with the lowest priority at the code
+memory. ``host_cfg`` is a set of registers with no handshake, and a change
+takes effect wherever the receiving unit next reads it. The code memory
+reads the BOC mask for each group, and a mask change reaches all TMBOC
+channels from its next group on.
+
+RAMs and macro mapping
+----------------------
+
+All RAMs are ``ppy_ram_1p`` or ``ppy_ram_1r1w`` instances. In simulation
+both are behavioural. In synthesis a RAM of more than 4,096 bits is tiled
+from the ASAP7 fakeram macros (one-port) or fakeregfile macros (two-port),
+and a smaller one stays in flops. The wrapper picks the macro that minimizes
+the tile count times the macro's bits plus 4,096, so a small RAM is not
+split into many narrow macros. As an example, the primary table of 8,192 ×
+64 costs 32 × (16,384 + 4,096) with ``fakeram_256x64`` against 8 × (79,872 +
+4,096) with ``fakeram7_2048x39`` and takes 32 of the former.
+
+The table applies that rule to the RAMs in the RTL at the product size
+(48 channels, 512 lanes) and the layout size (8 channels, 64 lanes). Widths
+come from the RTL structs, and tiling is rows × columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Kind
+     - Product size
+     - Tiling
+     - Layout size
+     - Tiling
+   * - ingress block buffers (two)
+     - 1R1W
+     - 128 × 64
+     - 1 ``fakeregfile_128x64`` each
+     - 128 × 64
+     - 1 ``fakeregfile_128x64`` each
+   * - code memory primary table
+     - 1P
+     - 8,192 × 64
+     - 32 × 1 ``fakeram_256x64``
+     - 8,192 × 64
+     - 32 × 1 ``fakeram_256x64``
+   * - code memory secondary table
+     - 1P
+     - 1,536 × 64
+     - 6 × 1 ``fakeram_256x64``
+     - 1,536 × 64
+     - 6 × 1 ``fakeram_256x64``
+   * - correlator context
+     - 1R1W
+     - 48 × 611
+     - 1 × 10 ``fakeregfile_64x64``
+     - 8 × 611
+     - 1 × 14 ``fakeregfile_32x46``
+   * - loops dump FIFO
+     - 1R1W
+     - 48 × 565
+     - 1 × 9 ``fakeregfile_64x64``
+     - 8 × 565
+     - 1 × 13 ``fakeregfile_32x46``
+   * - loops filter state
+     - 1P
+     - 48 × 265
+     - 1 × 2 ``fakeram7_64x256``
+     - 8 × 265
+     - flops
+   * - sync accumulation pool
+     - 1P
+     - 8,192 × 19
+     - 4 × 1 ``fakeram7_2048x39``
+     - 3,072 × 19
+     - 12 × 1 ``fakeram7_256x32``
+   * - sync start times
+     - 1R1W
+     - 48 × 48
+     - flops
+     - 8 × 48
+     - flops
+   * - search snapshot
+     - 1P
+     - 16,384 × 64
+     - 64 × 1 ``fakeram_256x64``
+     - 16,384 × 64
+     - 64 × 1 ``fakeram_256x64``
+   * - search power banks (two)
+     - 1R1W
+     - 512 × 32
+     - 4 × 1 ``fakeregfile_128x64`` each
+     - 64 × 32
+     - flops
+   * - host command queue
+     - 1R1W
+     - 16 × 216
+     - flops
+     - 16 × 216
+     - flops
+   * - host record FIFO banks (eight)
+     - 1R1W
+     - 64 × 64
+     - flops
+     - 64 × 64
+     - flops
+
+Note that the host record FIFO banks are 4,096 bits each, which is not above
+the limit, and the eight of them (32 kbit) are built from flops. At the
+layout size the correlator context and the loops dump FIFO take more macros
+than at the product size, because 8-word RAMs of that width fit the 32-word
+macro poorly.
+
+Timing approach
+---------------
+
+The core clock period is 2.444 ns. We budget 1.1 ns for a 32-bit add and
+1.5 ns for a 16 × 16 multiply at the slow ASAP7 corner, so the RTL holds
+each pipeline stage to at most one wide add or one 16 × 16 product. This is
+a design rule for the RTL, not a result. Synthesis and timing results are
+reported separately, and this document claims no timing closure.
+
+The places where the rule shapes the design:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where
+     - How the rule is met
+   * - code NCO base loop (``ppy_corr_code_nco``)
+     - the wrap compare uses advance minus len, precomputed at slot setup, and the 32-bit fraction carry only selects among four prepared chip values
+   * - NCO per-sample steps (``ppy_corr_setup``)
+     - *n* × word for *n* = 1 to 8 with one add or subtract of shifted words each, formed once per slot
+   * - carrier NCO (``ppy_corr_carrier_nco``)
+     - the cycle count takes the carry of the phase add one clock later
+   * - correlator MAC (``ppy_corr_mac``)
+     - sign flip and the first pair add in one stage, the 14-bit tree in the next and the 32-bit accumulate in a third
+   * - epoch scout (``ppy_corr_setup``)
+     - one 43-bit trial add per clock over ten clocks instead of a divide
+   * - streamer addresses (``ppy_code_streamer``)
+     - both candidate addresses are summed ahead of the request select
+   * - loops engine (``ppy_loop_engine``)
+     - 17 × 17 products only, with the 32 × 32 product of the code loop aiding split into four partial products that the program adds
+   * - CORDIC (``ppy_loop_cordic``)
+     - one iteration a stage, 16 stages
+   * - TRK arithmetic (``ppy_chan_mgr_trk``)
+     - serial shift-add multiply, one 34-bit add a clock, and restoring reducers for the modulo instead of a divide
+   * - channel manager checks
+     - the length, tcoh and bandwidth products over a 4-stage pipeline, one product deep a stage
+   * - sync engine (``ppy_sec_sync_engine``)
+     - pool read, lane add and peak compare in separate stages
+   * - search power unit (``ppy_search_power``)
+     - scale, square, sum and accumulate in four stages, one 16 × 16 square per component in its stage
+   * - search setup (``ppy_search``)
+     - one serial multiplier, eight bits of the operand a clock, with the partial product registered before the add
+   * - search broadcast (``ppy_search_lanes``)
+     - sample, replica value and pass markers registered together once per segment (32 lanes at 512 lanes)
+
+Nothing in the RTL divides a signal. A modulo is always a compare and subtract
+against a constant or a per-slot length (the mask index modulo 33, the chip
+against len, the secondary index against its length), or it is serial
+(TRK).
