@@ -43,8 +43,10 @@ elab:
 	BUILD_DIR=$(BUILD)/elab $(YOSYS) -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl && echo "elab: no latch, loop, undriven or multiply driven net"
 
 # Self-checking tests
+# The shared top-level testbench builds first so parallel runs do not race on it
 test:
-	@bash dv/run_suite.sh dv/tests/cases/suite.txt
+	@$(MAKE) --no-print-directory tb-build >/dev/null
+	@SUITE_JOBS=$${SUITE_JOBS:-$$(nproc)} bash dv/run_suite.sh dv/tests/cases/suite.txt
 
 include dv/unit/unit.mk
 -include dv/model/model.mk

@@ -291,9 +291,10 @@ words into a 16-entry queue in one step and assigns the next command ID
 it is being checked and sent, so 17 pushes can be accepted before the first
 refusal. A push into a full queue gets ``SLVERR``, is discarded, takes no
 command ID and sets ``STATUS.QUEUE_OVERFLOW``. Argument registers keep
-their values after a push. A command uses the descriptor and BOC mask as
-they are when it leaves the queue, so firmware must not change a descriptor
-that a queued command names.
+their values after a push. A command uses the descriptor as it is when it
+leaves the queue, so firmware must not change a descriptor that a queued
+command names. The code memory reads ``BOC_MASK`` on every group, so the mask
+must only be changed while no TMBOC channel runs.
 
 The dispatcher takes commands from the queue in order, checks them and sends
 them to the channel manager or the search. It never waits on a busy search.
