@@ -14,20 +14,26 @@ while IFS=$'\t' read -r id unit file line class old new test waiver; do
   mkdir -p "$copy"
   cp -r rtl "$copy/rtl"
   target=$copy/$file
-  if [[ $(sed -n "${line}p" "$target") != "$old" ]]; then
-    echo "$id BROKEN: line $file:$line no longer holds the drawn text"
-    broken=$((broken + 1))
-    continue
-  fi
-  OLD="$old" NEW="$new" LINE="$line" python3 - "$target" <<'PY'
+  # The drawn line may have moved since the draw; a line whose text is gone or no longer unique breaks the row
+  if ! OLD="$old" NEW="$new" LINE="$line" python3 - "$target" <<'PY'
 import os, sys
 path = sys.argv[1]
 lines = open(path).read().split("\n")
+old = os.environ["OLD"]
 index = int(os.environ["LINE"]) - 1
-assert lines[index] == os.environ["OLD"]
+if not (0 <= index < len(lines) and lines[index] == old):
+    matches = [n for n, text in enumerate(lines) if text == old]
+    if len(matches) != 1:
+        sys.exit(1)
+    index = matches[0]
 lines[index] = os.environ["NEW"]
 open(path, "w").write("\n".join(lines))
 PY
+  then
+    echo "$id BROKEN: $file no longer holds the drawn line once"
+    broken=$((broken + 1))
+    continue
+  fi
   if ! make --no-print-directory RTL="$copy/rtl" BUILD="$copy/build" "$test-build" >"$copy/build.log" 2>&1; then
     echo "$id BROKEN: the mutant does not build (not a kill)"
     broken=$((broken + 1))

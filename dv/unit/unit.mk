@@ -38,3 +38,4 @@ test-loops: test-loops-build
 	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+4 +table=dv/unit/loops/loop_gain_table.csv
 include dv/unit/correlator/correlator.mk
 include dv/unit/chan_mgr/chan_mgr.mk
+include dv/unit/loops/pll_variance.mk
