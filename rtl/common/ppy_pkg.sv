@@ -29,6 +29,8 @@ package ppy_pkg;
   localparam int MAX_SPACING = 31;
   localparam int ACC_W = 32;
   localparam int TRIG_W = 6;
+  localparam int TRIG_INDEX_W = 5;
+  localparam int SAMPLE_LEVEL_W = 5;
 
   // NCOs
   localparam int PHASE_W = 32;
@@ -127,26 +129,26 @@ package ppy_pkg;
   } record_type_e;
 
   typedef enum logic [7:0] {
-    ACK_OK              = 8'h00,
-    ACK_OK_REPLACED     = 8'h01,
-    ACK_BAD_OPCODE      = 8'h10,
-    ACK_BAD_CHANNEL     = 8'h11,
-    ACK_BAD_DESCRIPTOR  = 8'h12,
-    ACK_BAD_CODE        = 8'h13,
-    ACK_BAD_TCOH        = 8'h14,
-    ACK_BAD_BANDWIDTH   = 8'h15,
-    ACK_BAD_SPACING     = 8'h16,
-    ACK_BAD_REF_TIME    = 8'h17,
-    ACK_BAD_STATE       = 8'h18,
-    ACK_NOT_WIPED       = 8'h19,
-    ACK_TAG_NOT_FOUND   = 8'h1a,
-    ACK_BUSY            = 8'h1b,
-    ACK_SYNC_TCOH       = 8'h1c,
-    ACK_BAD_RATE        = 8'h1d,
-    ACK_ABORTED         = 8'h1e,
-    ACK_CAPTURE_ERROR   = 8'h1f,
-    ACK_UNSUPPORTED     = 8'h20,
-    ACK_BAD_SEARCH      = 8'h21
+    ACK_OK             = 8'h00,
+    ACK_OK_REPLACED    = 8'h01,
+    ACK_BAD_OPCODE     = 8'h10,
+    ACK_BAD_CHANNEL    = 8'h11,
+    ACK_BAD_DESCRIPTOR = 8'h12,
+    ACK_BAD_CODE       = 8'h13,
+    ACK_BAD_TCOH       = 8'h14,
+    ACK_BAD_BANDWIDTH  = 8'h15,
+    ACK_BAD_SPACING    = 8'h16,
+    ACK_BAD_REF_TIME   = 8'h17,
+    ACK_BAD_STATE      = 8'h18,
+    ACK_NOT_WIPED      = 8'h19,
+    ACK_TAG_NOT_FOUND  = 8'h1a,
+    ACK_BUSY           = 8'h1b,
+    ACK_SYNC_TCOH      = 8'h1c,
+    ACK_BAD_RATE       = 8'h1d,
+    ACK_ABORTED        = 8'h1e,
+    ACK_CAPTURE_ERROR  = 8'h1f,
+    ACK_UNSUPPORTED    = 8'h20,
+    ACK_BAD_SEARCH     = 8'h21
   } ack_status_e;
 
   // Record flag bits (header beat 1, bits 63:48)
@@ -171,13 +173,13 @@ package ppy_pkg;
 
   // Code generation settings of one channel
   typedef struct packed {
-    logic                    sec_polarity;
-    logic                    sec_wipe;
-    logic [SEC_LEN_W-1:0]    sec_len;
-    logic [SEC_SLOT_W-1:0]   sec_slot;
-    modulation_e             modulation;
-    logic [CHIP_W-1:0]       code_len;
-    logic [CODE_SLOT_W-1:0]  code_slot;
+    logic                   sec_polarity;
+    logic                   sec_wipe;
+    logic [SEC_LEN_W-1:0]   sec_len;
+    logic [SEC_SLOT_W-1:0]  sec_slot;
+    modulation_e            modulation;
+    logic [CHIP_W-1:0]      code_len;
+    logic [CODE_SLOT_W-1:0] code_slot;
   } code_cfg_t;
 
   // Loop and integration settings of one channel
@@ -285,10 +287,10 @@ package ppy_pkg;
 
   // Host to destinations
   typedef struct packed {
-    descriptor_t                  desc;
+    descriptor_t                    desc;
     logic [NUM_ARGS-1:0][ARG_W-1:0] args;
-    opcode_e                      opcode;
-    logic [CMD_ID_W-1:0]          cmd_id;
+    opcode_e                        opcode;
+    logic [CMD_ID_W-1:0]            cmd_id;
   } cmd_t;
 
   // Destinations to host, exactly one per command
@@ -315,12 +317,12 @@ package ppy_pkg;
 
   // Correlator to code memory, one group of eight samples a clock
   typedef struct packed {
-    logic [SAMPLES_PER_WORD-1:0]                   wrap_mask;
-    logic [SEC_LEN_W-1:0]                          sec_index_next;
-    logic [SEC_LEN_W-1:0]                          sec_index;
-    logic [SAMPLES_PER_WORD-1:0][FRAC_TAP_W-1:0]   frac;
-    logic [SAMPLES_PER_WORD-1:0][MASK33_W-1:0]     mask_index;
-    logic [SAMPLES_PER_WORD-1:0][CHIP_W-1:0]       chip;
+    logic [SAMPLES_PER_WORD-1:0]                 wrap_mask;
+    logic [SEC_LEN_W-1:0]                        sec_index_next;
+    logic [SEC_LEN_W-1:0]                        sec_index;
+    logic [SAMPLES_PER_WORD-1:0][FRAC_TAP_W-1:0] frac;
+    logic [SAMPLES_PER_WORD-1:0][MASK33_W-1:0]   mask_index;
+    logic [SAMPLES_PER_WORD-1:0][CHIP_W-1:0]     chip;
   } code_group_t;
 
   // Correlator to code memory, loads the idle streamer set before a slot
@@ -359,5 +361,39 @@ package ppy_pkg;
     logic [BOC_MASK_W-1:0]  boc_mask;
     logic [THRESHOLD_W-1:0] snapshot_threshold;
   } host_cfg_t;
+
+  // Sign-magnitude sample code to its level (1 - 2s)(2m + 1)
+  function automatic logic signed [SAMPLE_LEVEL_W-1:0] sample_level(logic [SAMPLE_CODE_W-1:0] code);
+    logic [SAMPLE_LEVEL_W-1:0] magnitude;
+    magnitude = SAMPLE_LEVEL_W'({code[SAMPLE_CODE_W-2:0], 1'b1});
+    return code[SAMPLE_CODE_W-1] ? -$signed(magnitude) : $signed(magnitude);
+  endfunction
+
+  // Carrier wipe-off table, round(16 cos(2 pi (i + 0.5) / 32))
+  function automatic logic signed [TRIG_W-1:0] carrier_cos(logic [TRIG_INDEX_W-1:0] index);
+    case (index)
+      5'd0, 5'd31: return 6'sd16;
+      5'd1, 5'd30: return 6'sd15;
+      5'd2, 5'd29: return 6'sd14;
+      5'd3, 5'd28: return 6'sd12;
+      5'd4, 5'd27: return 6'sd10;
+      5'd5, 5'd26: return 6'sd8;
+      5'd6, 5'd25: return 6'sd5;
+      5'd7, 5'd24: return 6'sd2;
+      5'd8, 5'd23: return -6'sd2;
+      5'd9, 5'd22: return -6'sd5;
+      5'd10, 5'd21: return -6'sd8;
+      5'd11, 5'd20: return -6'sd10;
+      5'd12, 5'd19: return -6'sd12;
+      5'd13, 5'd18: return -6'sd14;
+      5'd14, 5'd17: return -6'sd15;
+      default: return -6'sd16;
+    endcase
+  endfunction
+
+  // sin(x) = cos(x - 8 entries) on the 32-entry circle
+  function automatic logic signed [TRIG_W-1:0] carrier_sin(logic [TRIG_INDEX_W-1:0] index);
+    return carrier_cos(index - 5'd8);
+  endfunction
 
 endpackage

@@ -37,8 +37,7 @@ package ppy_corr_pkg;
   // Arithmetic widths
   localparam int STEP_W = CODE_FRAC_W + 3;
   localparam int ADVANCE_W = 3;
-  localparam int TABLE_INDEX_W = 5;
-  localparam int LEVEL_W = 5;
+  localparam int TABLE_INDEX_W = TRIG_INDEX_W;
   localparam int WIPED_W = 10;
   localparam int GROUP_SUM_W = 14;
   localparam int SCOUT_W = CODE_FRAC_W + 11;
@@ -115,32 +114,5 @@ package ppy_corr_pkg;
     logic signed [GROUP_SUM_W-1:0] trailing;
     logic signed [GROUP_SUM_W-1:0] leading;
   } group_sum_t;
-
-  // Carrier wipe table, round(16 cos(2 pi (i + 0.5) / 32)) and the same for sin
-  function automatic logic signed [TRIG_W-1:0] cos_entry(logic [TABLE_INDEX_W-1:0] index);
-    case (index)
-      5'd0, 5'd31: return 6'sd16;
-      5'd1, 5'd30: return 6'sd15;
-      5'd2, 5'd29: return 6'sd14;
-      5'd3, 5'd28: return 6'sd12;
-      5'd4, 5'd27: return 6'sd10;
-      5'd5, 5'd26: return 6'sd8;
-      5'd6, 5'd25: return 6'sd5;
-      5'd7, 5'd24: return 6'sd2;
-      5'd8, 5'd23: return -6'sd2;
-      5'd9, 5'd22: return -6'sd5;
-      5'd10, 5'd21: return -6'sd8;
-      5'd11, 5'd20: return -6'sd10;
-      5'd12, 5'd19: return -6'sd12;
-      5'd13, 5'd18: return -6'sd14;
-      5'd14, 5'd17: return -6'sd15;
-      default: return -6'sd16;
-    endcase
-  endfunction
-
-  // sin(x) = cos(x - 8 entries) on the 32-entry circle
-  function automatic logic signed [TRIG_W-1:0] sin_entry(logic [TABLE_INDEX_W-1:0] index);
-    return cos_entry(index - 5'd8);
-  endfunction
 
 endpackage

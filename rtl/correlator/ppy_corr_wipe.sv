@@ -13,24 +13,17 @@ module ppy_corr_wipe
     output logic signed [SAMPLES_PER_WORD-1:0][WIPED_W-1:0] wiped_q
 );
 
-  // Sign-magnitude code to level (1 - 2s)(2m + 1)
-  function automatic logic signed [LEVEL_W-1:0] level(logic [SAMPLE_CODE_W-1:0] code);
-    logic [LEVEL_W-1:0] magnitude;
-    magnitude = LEVEL_W'({code[SAMPLE_CODE_W-2:0], 1'b1});
-    return code[SAMPLE_CODE_W-1] ? -$signed(magnitude) : $signed(magnitude);
-  endfunction
-
   always_ff @(posedge core_clk) begin
     if (wipe_valid) begin
       for (int n = 0; n < SAMPLES_PER_WORD; n++) begin
-        logic signed [LEVEL_W-1:0] sample_i;
-        logic signed [LEVEL_W-1:0] sample_q;
-        logic signed [ TRIG_W-1:0] cosine;
-        logic signed [ TRIG_W-1:0] sine;
-        sample_i = level(sample_word[SAMPLE_W*n+:SAMPLE_CODE_W]);
-        sample_q = level(sample_word[SAMPLE_W*n+SAMPLE_CODE_W+:SAMPLE_CODE_W]);
-        cosine = cos_entry(phase_index[n]);
-        sine = sin_entry(phase_index[n]);
+        logic signed [SAMPLE_LEVEL_W-1:0] sample_i;
+        logic signed [SAMPLE_LEVEL_W-1:0] sample_q;
+        logic signed [TRIG_W-1:0] cosine;
+        logic signed [TRIG_W-1:0] sine;
+        sample_i = sample_level(sample_word[SAMPLE_W*n+:SAMPLE_CODE_W]);
+        sample_q = sample_level(sample_word[SAMPLE_W*n+SAMPLE_CODE_W+:SAMPLE_CODE_W]);
+        cosine = carrier_cos(phase_index[n]);
+        sine = carrier_sin(phase_index[n]);
         wiped_i[n] <= WIPED_W'(sample_i * cosine) + WIPED_W'(sample_q * sine);
         wiped_q[n] <= WIPED_W'(sample_q * cosine) - WIPED_W'(sample_i * sine);
       end

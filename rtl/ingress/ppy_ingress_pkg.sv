@@ -7,8 +7,6 @@ package ppy_ingress_pkg;
   localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH);
   localparam int FIFO_PTR_W = FIFO_ADDR_W + 1;
   localparam int SAMPLE_INDEX_W = $clog2(SAMPLES_PER_BLOCK);
-  localparam int LEVEL_W = 5;
-  localparam int TRIG_VALUE_W = 6;
   localparam int WIPED_W = 12;
   localparam int SNAP_SUM_W = WIPED_W + DECIMATION_W;
 

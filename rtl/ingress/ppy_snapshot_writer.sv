@@ -35,13 +35,13 @@ module ppy_snapshot_writer
   } capture_state_e;
 
   typedef struct packed {
-    logic                           first;
-    logic                           last;
-    logic                           final_sample;
-    logic signed [LEVEL_W-1:0]      i_level;
-    logic signed [LEVEL_W-1:0]      q_level;
-    logic signed [TRIG_VALUE_W-1:0] cos_value;
-    logic signed [TRIG_VALUE_W-1:0] sin_value;
+    logic                             first;
+    logic                             last;
+    logic                             final_sample;
+    logic signed [SAMPLE_LEVEL_W-1:0] i_level;
+    logic signed [SAMPLE_LEVEL_W-1:0] q_level;
+    logic signed [TRIG_W-1:0]         cos_value;
+    logic signed [TRIG_W-1:0]         sin_value;
   } wipe_stage_t;
 
   typedef struct packed {
@@ -51,34 +51,6 @@ module ppy_snapshot_writer
     logic signed [WIPED_W-1:0] wiped_i;
     logic signed [WIPED_W-1:0] wiped_q;
   } sum_stage_t;
-
-  // Wipe-off table, round(16 cos(2 pi (i + 0.5) / 32))
-  function automatic logic signed [TRIG_VALUE_W-1:0] cos_lookup(logic [4:0] index);
-    case (index)
-      5'd0, 5'd31: return 6'sd16;
-      5'd1, 5'd30: return 6'sd15;
-      5'd2, 5'd29: return 6'sd14;
-      5'd3, 5'd28: return 6'sd12;
-      5'd4, 5'd27: return 6'sd10;
-      5'd5, 5'd26: return 6'sd8;
-      5'd6, 5'd25: return 6'sd5;
-      5'd7, 5'd24: return 6'sd2;
-      5'd8, 5'd23: return -6'sd2;
-      5'd9, 5'd22: return -6'sd5;
-      5'd10, 5'd21: return -6'sd8;
-      5'd11, 5'd20: return -6'sd10;
-      5'd12, 5'd19: return -6'sd12;
-      5'd13, 5'd18: return -6'sd14;
-      5'd14, 5'd17: return -6'sd15;
-      default: return -6'sd16;
-    endcase
-  endfunction
-
-  function automatic logic signed [LEVEL_W-1:0] level(logic [SAMPLE_CODE_W-1:0] code);
-    logic signed [LEVEL_W-1:0] magnitude;
-    magnitude = signed'({1'b0, code[2:0], 1'b1});
-    return code[3] ? -magnitude : magnitude;
-  endfunction
 
   capture_state_e                      state;
   logic                                abort_request;
@@ -195,10 +167,10 @@ module ppy_snapshot_writer
           first: decimation_count == '0,
           last: group_last,
           final_sample: final_sample,
-          i_level: level(tap.code.i),
-          q_level: level(tap.code.q),
-          cos_value: cos_lookup(table_index),
-          sin_value: cos_lookup(table_index - 5'd8)
+          i_level: sample_level(tap.code.i),
+          q_level: sample_level(tap.code.q),
+          cos_value: carrier_cos(table_index),
+          sin_value: carrier_sin(table_index)
       };
     end
   end
