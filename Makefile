@@ -17,11 +17,22 @@ LINT_BUILDS := full small
 VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
 	--x-initial unique --x-assign unique -O2 -j $(JOBS) --build-jobs $(JOBS)
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-units test elab mutants clean
 all: lint test elab
 
 # Lint of each shipped build
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-units
+
+# Units not yet instantiated by ppy_top are linted on their own
+LINT_UNITS := search:ppy_search
+lint-units:
+	@for entry in $(LINT_UNITS); do \
+	  unit=$${entry%%:*}; top=$${entry#*:}; \
+	  echo "verilator -Wall and slang $$top"; \
+	  $(VERILATOR) --lint-only -Wall $(RTL)/lint_waivers.vlt -F $(RTL)/common/common.f -F $(RTL)/$$unit/$$unit.f \
+	    -F $(RTL)/$$unit/$${unit}_checkers.f --top-module $$top; \
+	  $(SLANG) --quiet -F $(RTL)/common/common.f -F $(RTL)/$$unit/$$unit.f -F $(RTL)/$$unit/$${unit}_checkers.f --top $$top; \
+	done
 
 lint-verilator:
 	@for build in $(LINT_BUILDS); do \

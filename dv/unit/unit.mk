@@ -39,3 +39,4 @@ test-loops: test-loops-build
 include dv/unit/correlator/correlator.mk
 include dv/unit/chan_mgr/chan_mgr.mk
 include dv/unit/loops/pll_variance.mk
+include dv/unit/search/search.mk

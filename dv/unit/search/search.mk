@@ -1,0 +1,30 @@
+# Search unit test, targets test-search-build, test-search and search-targets
+SEARCH_BUILD ?= $(BUILD)/search
+SEARCH_SOURCES := -F $(RTL)/common/common.f -F $(RTL)/code_mem/code_mem.f \
+	-F $(RTL)/search/search.f -F $(RTL)/search/search_checkers.f dv/unit/search/tb_search.sv
+
+# $(1) lane count, $(2) stimulus mode of the reference
+define search_build
+	@mkdir -p $(SEARCH_BUILD)/lanes$(1)
+	@$(VERILATOR) $(UNIT_VFLAGS) -GNUM_LANES=$(1) --top-module tb_search \
+	  -Mdir $(SEARCH_BUILD)/lanes$(1)/obj $(SEARCH_SOURCES) \
+	  >$(SEARCH_BUILD)/lanes$(1)/build.log 2>&1 || { tail -n 40 $(SEARCH_BUILD)/lanes$(1)/build.log; false; }
+	python3 dv/unit/search/search_ref.py $(2) $(SEARCH_BUILD)/lanes$(1) $(1)
+endef
+
+test-search-build:
+	$(call search_build,64,gen)
+
+# A crash, a time-out or a missing log counts as a failure in the check step.
+test-search: test-search-build
+	rm -f $(SEARCH_BUILD)/lanes64/log.txt
+	timeout 300 $(SEARCH_BUILD)/lanes64/obj/Vtb_search $(RUN_FLAGS) +verilator+seed+1 \
+	  +dir=$(SEARCH_BUILD)/lanes64 || true
+	python3 dv/unit/search/search_ref.py check $(SEARCH_BUILD)/lanes64
+
+search-targets:
+	$(call search_build,512,gen-targets)
+	rm -f $(SEARCH_BUILD)/lanes512/log.txt
+	timeout 600 $(SEARCH_BUILD)/lanes512/obj/Vtb_search $(RUN_FLAGS) +verilator+seed+1 \
+	  +dir=$(SEARCH_BUILD)/lanes512 || true
+	python3 dv/unit/search/search_ref.py targets $(SEARCH_BUILD)/lanes512 512

@@ -1,0 +1,71 @@
+// Assertions for the search, bound into ppy_search
+// The properties sample the asynchronous reset in disable iff, which is intended.
+// verilator lint_off SYNCASYNCNET
+module ppy_search_checker
+  import ppy_pkg::*;
+  import ppy_search_pkg::*;
+(
+    input logic    core_clk,
+    input logic    core_rst_n,
+    input logic    search_host_ack_valid,
+    input logic    host_search_ack_ready,
+    input ack_t    search_host_ack,
+    input logic    search_host_record_valid,
+    input logic    host_search_record_ready,
+    input record_t search_host_record,
+    input logic    search_code_read_valid,
+    input logic    code_search_read_ready,
+    input logic    replay_valid_q,
+    input logic    running_ready,
+    input logic    replica_swap,
+    input logic    preload_done,
+    input logic [2:0] queue_count_q,
+    input logic [3:0] ack_count_q,
+    input logic    scan_read,
+    input logic    scan_bank,
+    input logic    unload_valid,
+    // Only the bank and first-interval bits of the tag are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [2:0] unload_tag
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  default clocking cb @(posedge core_clk);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  // Handshakes hold until taken
+  ack_stable :
+  assert property (search_host_ack_valid && !host_search_ack_ready |=>
+                   search_host_ack_valid && $stable(
+      search_host_ack
+  ));
+  record_stable :
+  assert property (search_host_record_valid && !host_search_record_ready |=>
+                   search_host_record_valid && $stable(
+      search_host_record
+  ));
+  code_read_stable :
+  assert property (search_code_read_valid && !code_search_read_ready |=> search_code_read_valid);
+
+  // Queue and acknowledgment FIFO bounds
+  queue_bound :
+  assert property (queue_count_q <= 3'(QUEUE_DEPTH));
+  ack_bound :
+  assert property (ack_count_q <= 4'(ACK_FIFO_DEPTH));
+
+  // The replay never waits for a code word, and the shadow is full at a swap
+  replica_in_time :
+  assert property (replay_valid_q |-> running_ready);
+  shadow_in_time :
+  assert property (replica_swap |-> preload_done);
+
+  // The scanner reads the bank of a finished pass, never one being summed
+  banks_apart :
+  assert property (scan_read && unload_valid && !unload_tag[1] |-> scan_bank != unload_tag[2]);
+
+endmodule
+
+// verilator lint_on SYNCASYNCNET
+
+bind ppy_search ppy_search_checker u_checker (.*);

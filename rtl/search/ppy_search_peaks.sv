@@ -1,0 +1,347 @@
+// Peak scanner and peak list
+//
+// After each pass the scanner reads the finished bank in lane order, forms
+// the cell values (both halves summed in sideband mode) and tracks each
+// cell's folded phase and replica phase. Local maxima go to the list of four
+// peaks, whose update takes two clocks. Two local maxima are never adjacent,
+// so a candidate never meets a list that its predecessor is still changing.
+module ppy_search_peaks
+  import ppy_pkg::*;
+  import ppy_search_pkg::*;
+#(
+    parameter  int NUM_LANES = 512,
+    localparam int LANE_W    = $clog2(NUM_LANES)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // Search constants
+    input logic                       sideband,
+    input logic [                2:0] spc,
+    input logic [PHASE_SAMPLES_W-1:0] folded_phases,
+    input logic [PHASE_SAMPLES_W-1:0] first_phase,
+    input logic [         CHIP_W-1:0] first_chip,
+    input logic [         CHIP_W-1:0] code_len,
+
+    // Pass to scan
+    input  logic              scan_start,
+    input  logic              scan_bank,
+    input  logic [ BIN_W-1:0] scan_bin,
+    input  logic              scan_new_bin,
+    input  logic [  LANE_W:0] scan_cells,
+    input  logic [RATE_W-1:0] scan_rate,
+    output logic              scan_busy,
+
+    // Bank reads
+    output logic                     read_valid,
+    output logic                     read_bank,
+    output logic [       LANE_W-1:0] read_lane,
+    input  logic [NONCOHERENT_W-1:0] read_data,
+
+    // Results
+    input  logic                     sort,
+    output peak_t [   NUM_PEAKS-1:0] peaks,
+    output logic  [     NOISE_W-1:0] noise_sum,
+    output logic  [CELL_COUNT_W-1:0] cell_count
+);
+
+  typedef struct packed {
+    logic                       valid;
+    logic                       first;
+    logic                       last;
+    logic [PHASE_SAMPLES_W-1:0] phase;
+    logic [CHIP_W-1:0]          chip;
+    logic [CODE_FRAC_W-1:0]     frac;
+  } cell_tag_t;
+
+  typedef struct packed {
+    logic                       valid;
+    logic [NONCOHERENT_W-1:0]   value;
+    logic [PHASE_SAMPLES_W-1:0] phase;
+    logic [CHIP_W-1:0]          chip;
+    logic [CODE_FRAC_W-1:0]     frac;
+  } candidate_t;
+
+  // Read sequencing
+  logic scanning_q;
+  logic second_half_q;
+  logic [LANE_W:0] cell_index_q;
+  logic [LANE_W:0] cells_q;
+  logic bank_q;
+  logic [BIN_W-1:0] bin_q;
+  logic [RATE_W-1:0] rate_q;
+  logic [PHASE_SAMPLES_W-1:0] phase_q;
+  logic [CHIP_W-1:0] chip_q;
+  logic [CODE_FRAC_W-1:0] frac_q;
+  logic issue_cell;
+  logic [CODE_FRAC_W+1:0] frac_sum;
+  logic [CHIP_W:0] chip_once;
+  logic [CHIP_W:0] chip_sum;
+  logic [CHIP_W-1:0] chip_step;
+
+  cell_tag_t issue_tag;
+  cell_tag_t tag1_q;
+  logic [NONCOHERENT_W-1:0] low_half_q;
+  logic [NONCOHERENT_W:0] pair_sum;
+  logic [NONCOHERENT_W-1:0] cell_value;
+  logic cell_valid;
+
+  // Local maxima
+  logic held_q;
+  logic held_left_ok_q;
+  candidate_t held_cell_q;
+  candidate_t arriving;
+  candidate_t candidate;
+
+  // List update
+  peak_t [NUM_PEAKS-1:0] list_q;
+  peak_t decide_q;
+  logic decide_valid_q;
+  logic [NUM_PEAKS-1:0] bin_close_q;
+  logic [NUM_PEAKS-1:0] greater_q;
+  logic [PHASE_SAMPLES_W-1:0] distance_q[NUM_PEAKS];
+  logic [1:0] smallest_q;
+  logic [NUM_PEAKS-1:0] empty_q;
+
+  logic [NOISE_W:0] noise_next;
+
+  assign scan_busy = scanning_q || tag1_q.valid || held_q || decide_valid_q;
+  assign issue_cell = scanning_q && (!sideband || second_half_q);
+
+  // Replica phase of the next cell
+  assign frac_sum = {2'b0, frac_q} + rate_q;
+  assign chip_sum = {1'b0, chip_q} + (CHIP_W + 1)'(frac_sum[CODE_FRAC_W+1:CODE_FRAC_W]);
+  assign chip_once = (chip_sum >= {1'b0, code_len}) ? chip_sum - {1'b0, code_len} : chip_sum;
+  assign chip_step = (chip_once >= {1'b0, code_len}) ? CHIP_W'(chip_once - {1'b0, code_len}) :
+      CHIP_W'(chip_once);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scanning_q <= 1'b0;
+      second_half_q <= 1'b0;
+      cell_index_q <= '0;
+    end else if (clear) begin
+      scanning_q <= 1'b0;
+      second_half_q <= 1'b0;
+    end else if (scan_start) begin
+      scanning_q <= scan_cells != '0;
+      second_half_q <= 1'b0;
+      cell_index_q <= '0;
+    end else if (scanning_q) begin
+      second_half_q <= sideband && !second_half_q;
+      if (issue_cell) begin
+        cell_index_q <= cell_index_q + 1'b1;
+        if (cell_index_q + 1'b1 == cells_q) scanning_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_start) begin
+      cells_q <= scan_cells;
+      bank_q  <= scan_bank;
+      bin_q   <= scan_bin;
+      rate_q  <= scan_rate;
+      if (scan_new_bin) begin
+        phase_q <= first_phase;
+        chip_q  <= first_chip;
+        frac_q  <= '0;
+      end
+    end else if (issue_cell) begin
+      phase_q <= (phase_q + 1'b1 == folded_phases) ? '0 : phase_q + 1'b1;
+      chip_q  <= chip_step;
+      frac_q  <= frac_sum[CODE_FRAC_W-1:0];
+    end
+  end
+
+  // In sideband mode the lower half is read first, then the upper half
+  assign read_valid = scanning_q;
+  assign read_bank = bank_q;
+  assign read_lane = LANE_W'(cell_index_q) + ((sideband && second_half_q) ?
+      LANE_W'(NUM_LANES / 2) : '0);
+
+  assign issue_tag = '{
+          valid: issue_cell,
+          first: cell_index_q == '0,
+          last: cell_index_q + 1'b1 == cells_q,
+          phase: phase_q,
+          chip: chip_q,
+          frac: frac_q
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tag1_q <= '0;
+    else if (clear) tag1_q <= '0;
+    else tag1_q <= issue_tag;
+  end
+
+  // Cell values
+  always_ff @(posedge clk) begin
+    low_half_q <= read_data;
+  end
+
+  assign pair_sum = {1'b0, low_half_q} + {1'b0, read_data};
+  assign cell_valid = tag1_q.valid;
+  assign cell_value = !sideband ? read_data : pair_sum[NONCOHERENT_W] ? '1 :
+      pair_sum[NONCOHERENT_W-1:0];
+
+  assign arriving = '{
+          valid: cell_valid,
+          value: cell_value,
+          phase: tag1_q.phase,
+          chip: tag1_q.chip,
+          frac: tag1_q.frac
+      };
+
+  // A cell is a local maximum when it is above its left neighbour and not
+  // below its right one. The last cell has no right neighbour.
+  always_comb begin
+    candidate = '0;
+    if (cell_valid && held_q && held_left_ok_q && held_cell_q.value >= cell_value) begin
+      candidate = held_cell_q;
+    end
+    if (cell_valid && tag1_q.last &&
+        (tag1_q.first || !held_q || cell_value > held_cell_q.value)) begin
+      candidate = arriving;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+      held_left_ok_q <= 1'b0;
+    end else if (clear) begin
+      held_q <= 1'b0;
+    end else if (cell_valid) begin
+      held_q <= !tag1_q.last;
+      held_left_ok_q <= tag1_q.first || !held_q || cell_value > held_cell_q.value;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cell_valid) held_cell_q <= arriving;
+  end
+
+  // Noise sum and cell count
+  assign noise_next = {1'b0, noise_sum} + (NOISE_W + 1)'(cell_value);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_sum  <= '0;
+      cell_count <= '0;
+    end else if (clear) begin
+      noise_sum  <= '0;
+      cell_count <= '0;
+    end else if (cell_valid) begin
+      noise_sum  <= noise_next[NOISE_W] ? '1 : noise_next[NOISE_W-1:0];
+      cell_count <= cell_count + 1'b1;
+    end
+  end
+
+  // List update, first clock: distances and comparisons
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) decide_valid_q <= 1'b0;
+    else decide_valid_q <= candidate.valid && !clear;
+  end
+
+  always_ff @(posedge clk) begin
+    decide_q <= '{
+        valid: 1'b1,
+        bin: bin_q,
+        phase: candidate.phase,
+        value: candidate.value,
+        chip: candidate.chip,
+        frac: candidate.frac
+    };
+    for (int slot = 0; slot < NUM_PEAKS; slot++) begin
+      logic [BIN_W:0] bin_gap;
+      logic [PHASE_SAMPLES_W:0] phase_gap;
+      bin_gap   = {1'b0, bin_q} - {1'b0, list_q[slot].bin};
+      phase_gap = {1'b0, candidate.phase} - {1'b0, list_q[slot].phase};
+      bin_close_q[slot] <= list_q[slot].valid &&
+          ((bin_gap == '0) || (bin_gap == (BIN_W + 1)'(1)) || (bin_gap == '1));
+      distance_q[slot] <= phase_gap[PHASE_SAMPLES_W] ? PHASE_SAMPLES_W'(-phase_gap) :
+          PHASE_SAMPLES_W'(phase_gap);
+      greater_q[slot] <= candidate.value > list_q[slot].value;
+      empty_q[slot] <= !list_q[slot].valid;
+    end
+    smallest_q <= smallest_slot(list_q);
+  end
+
+  // Smallest value, the higher slot among equals
+  function automatic logic [1:0] smallest_slot(peak_t [NUM_PEAKS-1:0] list);
+    logic [1:0] low_pair;
+    logic [1:0] high_pair;
+    low_pair  = (list[1].value <= list[0].value) ? 2'd1 : 2'd0;
+    high_pair = (list[3].value <= list[2].value) ? 2'd3 : 2'd2;
+    return (list[high_pair].value <= list[low_pair].value) ? high_pair : low_pair;
+  endfunction
+
+  // Second clock: near test and the update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < NUM_PEAKS; slot++) list_q[slot].valid <= 1'b0;
+    end else if (clear) begin
+      for (int slot = 0; slot < NUM_PEAKS; slot++) list_q[slot].valid <= 1'b0;
+    end else if (sort) begin
+      list_q <= sorted(list_q);
+    end else if (decide_valid_q) begin
+      logic [NUM_PEAKS-1:0] near;
+      logic found;
+      logic [1:0] target;
+      logic take;
+      for (int slot = 0; slot < NUM_PEAKS; slot++) begin
+        near[slot] = bin_close_q[slot] && ((distance_q[slot] <= PHASE_SAMPLES_W'(spc)) ||
+            (distance_q[slot] >= folded_phases - PHASE_SAMPLES_W'(spc)));
+      end
+      found  = 1'b0;
+      target = '0;
+      take   = 1'b0;
+      for (int slot = NUM_PEAKS - 1; slot >= 0; slot--) begin
+        if (near[slot]) begin
+          found  = 1'b1;
+          target = 2'(slot);
+          take   = greater_q[slot];
+        end
+      end
+      if (!found) begin
+        for (int slot = NUM_PEAKS - 1; slot >= 0; slot--) begin
+          if (empty_q[slot]) begin
+            found  = 1'b1;
+            target = 2'(slot);
+            take   = 1'b1;
+          end
+        end
+      end
+      if (!found) begin
+        target = smallest_q;
+        take   = greater_q[smallest_q];
+      end
+      if (take) begin
+        list_q[target] <= decide_q;
+      end
+    end
+  end
+
+  // Stable sort by value, largest first
+  function automatic peak_t [NUM_PEAKS-1:0] sorted(peak_t [NUM_PEAKS-1:0] list);
+    peak_t [NUM_PEAKS-1:0] result;
+    result = '0;
+    for (int slot = 0; slot < NUM_PEAKS; slot++) begin
+      int rank;
+      rank = 0;
+      for (int other = 0; other < NUM_PEAKS; other++) begin
+        if (other != slot && list[other].valid &&
+            (!list[slot].valid || list[other].value > list[slot].value ||
+             (list[other].value == list[slot].value && other < slot)))
+          rank++;
+      end
+      if (list[slot].valid) result[rank] = list[slot];
+    end
+    return result;
+  endfunction
+
+  assign peaks = list_q;
+
+endmodule

@@ -1,0 +1,317 @@
+// Replica streams for the lane array
+//
+// Two stream units take turns. The running unit feeds the active replica
+// register one value a clock, and the other one fills the shadow register for
+// the next pass, either from a fresh start phase (a new bin) or from a copy of
+// the running unit (the next group of the same bin), and then holds until the
+// pass boundary swaps the roles. Each unit has up to four fold sub-streams,
+// each with its current and next code word fetched through the search port.
+module ppy_search_replica
+  import ppy_pkg::*;
+  import ppy_search_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // Setup shared by both units for the whole search
+    input logic [CODE_SLOT_W-1:0] code_slot,
+    input logic [     CHIP_W-1:0] code_len,
+    input logic [            1:0] fold_log,
+    input logic                   boc,
+
+    // Preload of the idle unit
+    input  logic                              preload_fresh,
+    input  logic                              preload_copy,
+    input  logic        [         CHIP_W-1:0] preload_chip,
+    input  logic        [         RATE_W-1:0] preload_rate,
+    input  logic        [PHASE_SAMPLES_W-1:0] preload_count,
+    output logic                              shadow_shift,
+    output logic signed [      REPLICA_W-1:0] shadow_value,
+    output logic                              preload_done,
+
+    // Running unit
+    input  logic                        swap,
+    input  logic                        advance,
+    output logic                        running_ready,
+    output logic signed [REPLICA_W-1:0] running_value,
+
+    // Code table reads
+    output logic                      search_code_read_valid,
+    input  logic                      code_search_read_ready,
+    output logic [PRIMARY_ADDR_W-1:0] search_code_read_addr,
+    input  logic                      code_search_read_data_valid,
+    input  logic [        WORD_W-1:0] code_search_read_data
+);
+
+  localparam int UNITS = 2;
+  localparam int WORD_INDEX_W = CHIP_W - 6;
+  localparam int REQUESTS = UNITS * MAX_FOLD * 2;
+  localparam int REQUEST_W = $clog2(REQUESTS);
+
+  typedef struct packed {
+    logic [CHIP_W-1:0]       chip;
+    logic [WORD_INDEX_W-1:0] word_index;
+    logic [WORD_W-1:0]       current_word;
+    logic [WORD_W-1:0]       next_word;
+  } sub_stream_t;
+
+  typedef struct packed {
+    logic current_ok;
+    logic next_ok;
+    logic current_pending;
+    logic next_pending;
+  } word_status_t;
+
+  typedef struct packed {
+    sub_stream_t [MAX_FOLD-1:0] sub;
+    logic [CODE_FRAC_W-1:0]     frac;
+    logic [RATE_W-1:0]          rate;
+  } unit_t;
+
+  unit_t units_q[UNITS];
+  word_status_t status_q[UNITS][MAX_FOLD];
+  logic running_q;
+  logic preload_active_q;
+  logic [PHASE_SAMPLES_W-1:0] preload_left_q;
+  logic preload_done_q;
+
+  logic [CHIP_W-1:0] fold_chips;
+  logic [WORD_INDEX_W-1:0] last_word_index;
+  logic [MAX_FOLD-1:0] sub_used;
+
+  logic [UNITS-1:0] unit_step;
+  logic [UNITS-1:0] unit_ready;
+  logic [UNITS-1:0] unit_primed;
+  logic signed [REPLICA_W-1:0] unit_value[UNITS];
+
+  logic [REQUESTS-1:0] request;
+  logic request_any;
+  logic [REQUEST_W-1:0] request_pick;
+  logic [PRIMARY_ADDR_W-1:0] request_addr[REQUESTS];
+  logic [REQUEST_W-1:0] return_pick_q;
+  logic granted;
+
+  assign fold_chips = code_len >> fold_log;
+  assign last_word_index = WORD_INDEX_W'((code_len - 1'b1) >> 6);
+
+  for (genvar m = 0; m < MAX_FOLD; m++) begin : g_used
+    assign sub_used[m] = m < (1 << fold_log);
+  end
+
+  function automatic logic [WORD_INDEX_W-1:0] after(logic [WORD_INDEX_W-1:0] index,
+                                                    logic [WORD_INDEX_W-1:0] last);
+    return (index == last) ? '0 : index + 1'b1;
+  endfunction
+
+  function automatic logic [CHIP_W-1:0] wrap_chip(logic [CHIP_W:0] chip, logic [CHIP_W-1:0] len);
+    logic [CHIP_W:0] once;
+    once = (chip >= {1'b0, len}) ? chip - {1'b0, len} : chip;
+    return (once >= {1'b0, len}) ? CHIP_W'(once - {1'b0, len}) : CHIP_W'(once);
+  endfunction
+
+  // Replica values
+  for (genvar u = 0; u < UNITS; u++) begin : g_value
+    always_comb begin
+      logic signed [REPLICA_W-1:0] sum;
+      logic ready;
+      logic primed;
+      sum = '0;
+      ready = 1'b1;
+      primed = 1'b1;
+      for (int m = 0; m < MAX_FOLD; m++) begin
+        if (sub_used[m]) begin
+          sum = units_q[u].sub[m].current_word[units_q[u].sub[m].chip[5:0]] ? sum - REPLICA_W'(1) : sum + REPLICA_W'(1);
+          ready = ready && status_q[u][m].current_ok;
+          primed = primed && status_q[u][m].next_ok;
+        end
+      end
+      unit_value[u]  = (boc && units_q[u].frac[CODE_FRAC_W-1]) ? -sum : sum;
+      unit_ready[u]  = ready;
+      unit_primed[u] = ready && primed;
+    end
+  end
+
+  assign running_value = unit_value[running_q];
+  assign running_ready = unit_ready[running_q];
+  assign shadow_value = unit_value[!running_q];
+  // The preload only steps with both words present, so a move never leaves
+  // a fetch in flight for a word that is no longer the next one.
+  assign shadow_shift = preload_active_q && unit_primed[!running_q];
+  assign preload_done = preload_done_q;
+
+  assign unit_step = running_q ? {advance, shadow_shift} : {shadow_shift, advance};
+
+  // Preload count and roles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      preload_active_q <= 1'b0;
+      preload_left_q <= '0;
+      preload_done_q <= 1'b0;
+    end else if (flush) begin
+      preload_active_q <= 1'b0;
+      preload_done_q   <= 1'b0;
+    end else begin
+      if (swap) running_q <= !running_q;
+      if (preload_fresh || preload_copy) begin
+        preload_active_q <= 1'b1;
+        preload_left_q   <= preload_count;
+        preload_done_q   <= 1'b0;
+      end else if (shadow_shift) begin
+        preload_left_q <= preload_left_q - 1'b1;
+        if (preload_left_q == 1) begin
+          preload_active_q <= 1'b0;
+          preload_done_q   <= 1'b1;
+        end
+      end else if (swap) begin
+        preload_done_q <= 1'b0;
+      end
+    end
+  end
+
+  // Word requests, the running unit first
+  for (genvar u = 0; u < UNITS; u++) begin : g_request
+    for (genvar m = 0; m < MAX_FOLD; m++) begin : g_sub
+      for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+        localparam int INDEX = (u * MAX_FOLD + m) * 2 + slot;
+        logic [WORD_INDEX_W-1:0] word_index;
+        assign word_index = (slot == 0) ? units_q[u].sub[m].word_index : after(
+            units_q[u].sub[m].word_index, last_word_index
+        );
+        assign request[INDEX] = sub_used[m] && ((slot == 0) ?
+            !status_q[u][m].current_ok && !status_q[u][m].current_pending :
+            !status_q[u][m].next_ok && !status_q[u][m].next_pending);
+        assign request_addr[INDEX] = {code_slot, 5'b0} + PRIMARY_ADDR_W'(word_index);
+      end
+    end
+  end
+
+  always_comb begin
+    logic [REQUEST_W-1:0] index;
+    request_any  = 1'b0;
+    request_pick = '0;
+    for (int order = 0; order < REQUESTS; order++) begin
+      // Rotate so that the running unit's requests come first
+      index = REQUEST_W'(running_q ? (order + REQUESTS / 2) % REQUESTS : order);
+      if (request[index] && !request_any) begin
+        request_any  = 1'b1;
+        request_pick = index;
+      end
+    end
+  end
+
+  // No request in a load clock, so a word granted before the load cannot
+  // land in the freshly loaded unit.
+  assign search_code_read_valid = request_any && !flush && !preload_fresh && !preload_copy;
+  assign search_code_read_addr = request_addr[request_pick];
+  assign granted = search_code_read_valid && code_search_read_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) return_pick_q <= '0;
+    else if (granted) return_pick_q <= request_pick;
+  end
+
+  // Unit state
+  for (genvar u = 0; u < UNITS; u++) begin : g_unit
+    logic load_fresh;
+    logic load_copy;
+    assign load_fresh = preload_fresh && (u != 32'(running_q));
+    assign load_copy  = preload_copy && (u != 32'(running_q));
+
+    always_ff @(posedge clk) begin
+      logic [CODE_FRAC_W-1:0] frac_sum;
+      frac_sum = units_q[u].frac + units_q[u].rate[CODE_FRAC_W-1:0];
+      if (load_fresh) begin
+        units_q[u].frac <= '0;
+        units_q[u].rate <= preload_rate;
+      end else if (load_copy) begin
+        units_q[u].frac <= units_q[1-u].frac;
+        units_q[u].rate <= units_q[1-u].rate;
+      end else if (unit_step[u]) begin
+        units_q[u].frac <= frac_sum;
+      end
+    end
+
+    for (genvar m = 0; m < MAX_FOLD; m++) begin : g_sub
+      localparam int CURRENT = (u * MAX_FOLD + m) * 2;
+      logic [CHIP_W-1:0] start_chip;
+      logic [CHIP_W-1:0] stepped_chip;
+      logic [WORD_INDEX_W-1:0] stepped_index;
+      logic [1:0] increment;
+      logic move;
+      logic fill_current;
+      logic fill_next;
+
+      assign start_chip = wrap_chip(
+          {1'b0, preload_chip} + (CHIP_W + 1)'(m) * {1'b0, fold_chips}, code_len
+      );
+      assign increment = 2'(({1'b0, units_q[u].frac} + units_q[u].rate) >> CODE_FRAC_W);
+      assign stepped_chip = wrap_chip(
+          {1'b0, units_q[u].sub[m].chip} + (CHIP_W + 1)'(increment), code_len
+      );
+      assign stepped_index = WORD_INDEX_W'(stepped_chip >> 6);
+      assign move = unit_step[u] && (stepped_index != units_q[u].sub[m].word_index);
+      assign fill_current = code_search_read_data_valid && return_pick_q == REQUEST_W'(CURRENT);
+      assign fill_next = code_search_read_data_valid && return_pick_q == REQUEST_W'(CURRENT + 1);
+
+      always_ff @(posedge clk) begin
+        if (load_copy) units_q[u].sub[m].current_word <= units_q[1-u].sub[m].current_word;
+        else if (fill_current) units_q[u].sub[m].current_word <= code_search_read_data;
+        else if (move) units_q[u].sub[m].current_word <= units_q[u].sub[m].next_word;
+
+        if (load_copy) units_q[u].sub[m].next_word <= units_q[1-u].sub[m].next_word;
+        else if (fill_next) units_q[u].sub[m].next_word <= code_search_read_data;
+
+        if (load_fresh) begin
+          units_q[u].sub[m].chip <= start_chip;
+          units_q[u].sub[m].word_index <= WORD_INDEX_W'(start_chip >> 6);
+        end else if (load_copy) begin
+          units_q[u].sub[m].chip <= units_q[1-u].sub[m].chip;
+          units_q[u].sub[m].word_index <= units_q[1-u].sub[m].word_index;
+        end else if (unit_step[u]) begin
+          units_q[u].sub[m].chip <= stepped_chip;
+          units_q[u].sub[m].word_index <= stepped_index;
+        end
+      end
+
+      // Word status is control state and is reset
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          status_q[u][m].current_ok <= 1'b0;
+          status_q[u][m].next_ok <= 1'b0;
+          status_q[u][m].current_pending <= 1'b0;
+          status_q[u][m].next_pending <= 1'b0;
+        end else if (flush || load_fresh) begin
+          status_q[u][m].current_ok <= 1'b0;
+          status_q[u][m].next_ok <= 1'b0;
+          status_q[u][m].current_pending <= 1'b0;
+          status_q[u][m].next_pending <= 1'b0;
+        end else if (load_copy) begin
+          status_q[u][m].current_ok <= status_q[1-u][m].current_ok;
+          status_q[u][m].next_ok <= status_q[1-u][m].next_ok;
+          status_q[u][m].current_pending <= 1'b0;
+          status_q[u][m].next_pending <= 1'b0;
+        end else begin
+          if (granted && request_pick == REQUEST_W'(CURRENT))
+            status_q[u][m].current_pending <= 1'b1;
+          if (granted && request_pick == REQUEST_W'(CURRENT + 1))
+            status_q[u][m].next_pending <= 1'b1;
+          if (fill_current) begin
+            status_q[u][m].current_ok <= 1'b1;
+            status_q[u][m].current_pending <= 1'b0;
+          end
+          if (fill_next) begin
+            status_q[u][m].next_ok <= 1'b1;
+            status_q[u][m].next_pending <= 1'b0;
+          end
+          if (move) begin
+            status_q[u][m].current_ok <= status_q[u][m].next_ok;
+            status_q[u][m].next_ok <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+endmodule

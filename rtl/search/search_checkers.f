@@ -1,0 +1,1 @@
+ppy_search_checker.sv
