@@ -53,6 +53,8 @@ package ppy_model_pkg;
     loop_settings_t settings;
     bit [7:0] task_id;
     bit [511:0] record;
+    bit [31:0] carrier_word;
+    bit [31:0] code_word;
   } due_update_t;
 
   // Record field access, beat n is bits 64n+63:64n
@@ -147,6 +149,10 @@ package ppy_model_pkg;
     int sin_table[32];
     int unsigned errors;
     int unsigned dropped_allowance;
+    int unsigned missing;
+    string missing_names[$];
+    bit loop_seen;
+    longint unsigned loop_block_seen;
     bit final_phase;
     bit verbose;
 
@@ -256,6 +262,31 @@ package ppy_model_pkg;
       if (errors <= MAX_PRINTED_ERRORS) $display("%%Error: ppy_model: %s", message);
       else if (errors == MAX_PRINTED_ERRORS + 1)
         $display("%%Error: ppy_model: further errors are counted but not printed");
+    endfunction
+
+    // Loop records leave in dump order, so one from two blocks later means an
+    // absent record of this block was dropped or lost to a write error
+    function bit lost_before(longint unsigned block);
+      return loop_seen && loop_block_seen >= block + 2;
+    endfunction
+
+    function void saw_loop_record(longint unsigned sample_time);
+      if (!loop_seen || sample_time / BLOCK > loop_block_seen)
+        loop_block_seen = sample_time / BLOCK;
+      loop_seen = 1'b1;
+    endfunction
+
+    function void lose(string what);
+      missing++;
+      missing_names.push_back(what);
+    endfunction
+
+    function void clear_losses();
+      dropped_allowance = 0;
+      missing = 0;
+      missing_names.delete();
+      loop_seen = 1'b0;
+      loop_block_seen = 0;
     endfunction
 
     function void note(string message);
@@ -848,6 +879,10 @@ package ppy_model_pkg;
     bit [511:0] swap_queue[$];
     bit [511:0] latch_queue[$];
     bit [511:0] update_queue[$];
+    bit [511:0] expected_update_queue[$];
+    bit early_updates[bit [63:0]];
+    bit unchecked_gen_valid;
+    int unsigned unchecked_gen_limit;
     longint unsigned last_dump_time;
     longint unsigned last_dump_gen;
     int unsigned dumps_received;
@@ -863,6 +898,7 @@ package ppy_model_pkg;
     int unsigned swaps_checked;
     int unsigned latches_checked;
     int unsigned updates_checked;
+    int unsigned updates_unchecked;
     int unsigned blocks_run;
     int unsigned tasks_started;
     int unsigned tasks_lost;
@@ -896,6 +932,10 @@ package ppy_model_pkg;
       swap_queue.delete();
       latch_queue.delete();
       update_queue.delete();
+      expected_update_queue.delete();
+      early_updates.delete();
+      unchecked_gen_valid = 1'b0;
+      unchecked_gen_limit = 0;
     endfunction
 
     function void receive(bit [511:0] rec);
@@ -903,6 +943,9 @@ package ppy_model_pkg;
           rec, 0, 8
       ))
         REC_DUMP: begin
+          store.saw_loop_record(field(rec, 64, 48));
+          if (early_updates.exists(update_key(rec)))
+            store.fail($sformatf("%s: written after its UPDATE", record_name(rec)));
           dump_queue.push_back(rec);
           last_dump_time = field(rec, 64, 48);
           last_dump_gen  = field(rec, 16, 16);
@@ -911,7 +954,8 @@ package ppy_model_pkg;
         REC_SWAP:  swap_queue.push_back(rec);
         REC_LATCH: latch_queue.push_back(rec);
         REC_UPDATE: begin
-          // the DUMP of a dump is written before its UPDATE
+          // The DUMP of a dump is written before its UPDATE. Its DUMP may also have been
+          // dropped, so only a DUMP that turns up later is an error.
           if (dumps_received == 0 || field(
                   rec, 64, 48
               ) > last_dump_time || (field(
@@ -919,8 +963,10 @@ package ppy_model_pkg;
               ) == last_dump_time && field(
                   rec, 16, 16
               ) != last_dump_gen))
-            store.fail($sformatf("%s: arrived before its DUMP", record_name(rec)));
+            early_updates[update_key(rec)] = 1'b1;
+          store.saw_loop_record(field(rec, 64, 48));
           update_queue.push_back(rec);
+          match_updates(1'b0);
         end
         default:   store.fail($sformatf("%s: not a channel record", record_name(rec)));
       endcase
@@ -962,30 +1008,25 @@ package ppy_model_pkg;
     // Drops queued records older than gen; they belong to a task that ended
     function void drain_before(int unsigned gen, bit lost);
       bit [511:0] kept[$];
-      for (int kind = 0; kind < 4; kind++) begin
+      for (int kind = 0; kind < 3; kind++) begin
         bit [511:0] queue[$];
         case (kind)
           0: queue = dump_queue;
           1: queue = swap_queue;
-          2: queue = latch_queue;
-          default: queue = update_queue;
+          default: queue = latch_queue;
         endcase
         kept.delete();
         foreach (queue[n]) begin
           if (gen_not_before(field(queue[n], 16, 16), gen)) kept.push_back(queue[n]);
           else if (lost) dumps_unchecked++;
-          else if (kind == 3) begin
-            // an update computed after the channel was re-tasked is dropped by
-            // the channel manager, but its record can still be written
-          end else
+          else
             store.fail($sformatf(
                        "%s: no such record expected from the ended task", record_name(queue[n])));
         end
         case (kind)
           0: dump_queue = kept;
           1: swap_queue = kept;
-          2: latch_queue = kept;
-          default: update_queue = kept;
+          default: latch_queue = kept;
         endcase
       end
     endfunction
@@ -1009,6 +1050,10 @@ package ppy_model_pkg;
                    (st.generation + 1) & GEN_MASK
                    ));
       drain_before(cmd.ack_gen, mode == LOST);
+      if (mode == LOST) begin
+        unchecked_gen_valid = 1'b1;
+        unchecked_gen_limit = cmd.ack_gen;
+      end
 
       // configuration from the command and its descriptor
       task_cmd = cmd;
@@ -1096,6 +1141,10 @@ delta %0d is not below 2^31", cmd.id, index, cmd.start_block, cmd.args[4], delta
                    (st.generation + 1) & GEN_MASK
                    ));
       drain_before(cmd.ack_gen, mode == LOST);
+      if (mode == LOST) begin
+        unchecked_gen_valid = 1'b1;
+        unchecked_gen_limit = cmd.ack_gen;
+      end
       st.generation = cmd.ack_gen;
       st.shadow_pending = 1'b0;
       latches.delete();
@@ -1122,7 +1171,8 @@ delta %0d is not below 2^31", cmd.id, index, cmd.start_block, cmd.args[4], delta
 
         if (!cmd.accepted()) begin
           if (mode != IDLE && !reached) return 1;
-          if (cmd.opcode != OP_LATCH && cmd.status != ACK_BAD_CHANNEL &&
+          if (cmd.opcode != OP_LATCH && !(cmd.status inside {ACK_BAD_CHANNEL, ACK_BAD_DESCRIPTOR,
+                                                            ACK_BAD_OPCODE, ACK_UNSUPPORTED}) &&
               !(cmd.ack_gen == st.generation ||
                 (mode != IDLE && cmd.ack_gen == ((st.generation + 1) & GEN_MASK))))
             store.fail($sformatf("ACK of rejected command id %0d ch %0d: generation %0d, %0d \
@@ -1228,16 +1278,72 @@ was still pending", cmd.id, index, shadow_version));
       if (final_mode) finish();
     endfunction
 
-    function void drop_stale_updates();
-      if (task_cmd == null) return;
-      while (update_queue.size() > 0 && !gen_not_before(
-          field(update_queue[0], 16, 16), task_cmd.ack_gen
-      ))
-      void'(update_queue.pop_front());
+    // UPDATE records of a channel arrive in dump order, also after a STOP or a
+    // re-task, so one that skips expected updates means those were lost
+    function void match_updates(bit final_mode);
+      while (update_queue.size() > 0) begin
+        bit [511:0] seen = update_queue[0];
+        int found = -1;
+        if (mode == LOST || (unchecked_gen_valid && !gen_not_before(
+                field(seen, 16, 16), unchecked_gen_limit
+            ))) begin
+          updates_unchecked++;
+          void'(update_queue.pop_front());
+          continue;
+        end
+        foreach (expected_update_queue[k]) begin
+          if (field(
+                  expected_update_queue[k], 64, 48
+              ) == field(
+                  seen, 64, 48
+              ) && field(
+                  expected_update_queue[k], 16, 16
+              ) == field(
+                  seen, 16, 16
+              )) begin
+            found = k;
+            break;
+          end
+        end
+        if (found < 0) begin
+          if (!final_mode && (expected_update_queue.size() == 0 || field(
+                  seen, 64, 48
+              ) > field(
+                  expected_update_queue[$], 64, 48
+              )))
+            return;
+          store.fail($sformatf("%s: no dump of the model uses it", record_name(seen)));
+          void'(update_queue.pop_front());
+          continue;
+        end
+        for (int k = 0; k < found; k++) begin
+          store.lose(update_name(expected_update_queue[0]));
+          void'(expected_update_queue.pop_front());
+        end
+        updates_checked++;
+        void'(check_update(expected_update_queue[0], seen));
+        void'(expected_update_queue.pop_front());
+        void'(update_queue.pop_front());
+      end
+      if (final_mode) begin
+        foreach (expected_update_queue[k])
+        if (store.required(field(expected_update_queue[k], 64, 48) / BLOCK))
+          store.lose(update_name(expected_update_queue[k]));
+        expected_update_queue.delete();
+      end
+    endfunction
+
+    static function bit [63:0] update_key(bit [511:0] rec);
+      return {rec[31:16], rec[111:64]};
+    endfunction
+
+    function string update_name(bit [511:0] rec);
+      return
+          $sformatf("UPDATE ch %0d gen %0d t %0d", index, field(rec, 16, 16), field(rec, 64, 48));
     endfunction
 
     function void finish();
-      drop_stale_updates();
+      match_updates(1'b1);
       foreach (latches[n])
       if (mode == RUN && block > must_block(
               latches[n].ack_time
@@ -1254,9 +1360,6 @@ was still pending", cmd.id, index, shadow_version));
       foreach (latch_queue[n])
       if (mode != LOST)
         store.fail($sformatf("%s: not expected by the model", record_name(latch_queue[n])));
-      foreach (update_queue[n])
-      if (mode != LOST && store.dropped_allowance == 0)
-        store.fail($sformatf("%s: no dump of the model uses it", record_name(update_queue[n])));
       dump_queue.delete();
       swap_queue.delete();
       latch_queue.delete();
@@ -1486,9 +1589,8 @@ was still pending", cmd.id, index, shadow_version));
       longint unsigned block_start = BLOCK * b;
       ppy_model_track_state s = st.copy();
       ppy_model_loop_state ls = loop_st.copy();
-      int updates_used = 0;
-      bit [511:0] expected_updates[$];
       string deferred[$];
+      int taken = 0;
       longint unsigned swap_time = 0;
       int unsigned swap_gen = 0;
       int swap_at = -1;
@@ -1506,84 +1608,28 @@ was still pending", cmd.id, index, shadow_version));
       int unsigned code_word;
       int unsigned d1, d2;
 
-      // an update of the ended task may still be written after the new one started
-      drop_stale_updates();
-
       // words for this block from the updates of the previous one
+      if (updates_due.size() > 0 && !loops.defined()) begin
+        mode = LOST;
+        tasks_lost++;
+        store.note($sformatf("ch %0d: no loop model, words after block %0d unknown", index, b - 1));
+        return 1'b1;
+      end
       foreach (updates_due[n]) begin
-        due_update_t due;
-        due = updates_due[n];
-        if (update_records) begin
-          bit [511:0] upd;
-          if (n >= update_queue.size()) begin
-            if (!final_mode) return 1'b0;
-            if (store.required(b - 1))
-              store.fail($sformatf(
-                         "UPDATE ch %0d gen %0d for the dump at %0d is missing",
-                         index,
-                         due.generation,
-                         due.epoch
-                         ));
-            mode = LOST;
-            tasks_lost++;
-            return 1'b1;
-          end
-          upd = update_queue[n];
-          if (field(
-                  upd, 16, 16
-              ) != due.generation || field(
-                  upd, 64, 48
-              ) != due.epoch || field(
-                  upd, 320, 38
-              ) != due.effective_block) begin
-            deferred.push_back($sformatf(
-                               "%s: expected the update of the dump at %0d gen %0d \
-for block %0d, seen dump time %0d block %0d",
-                               record_name(
-                                   upd
-                               ),
-                               due.epoch,
-                               due.generation,
-                               due.effective_block,
-                               field(
-                                   upd, 64, 48
-                               ),
-                               field(
-                                   upd, 320, 38
-                               )
-                               ));
-          end
-          if (loops.defined()) begin
-            bit [511:0] expected_update;
-            int unsigned loop_words[2];
-            loops.update(ls, due.record, due.settings, due.task_id, carrier_ratio, loop_words[0],
-                         loop_words[1], expected_update);
-            expected_updates.push_back(expected_update);
-          end
-          s.carrier_word = field(upd, 128, 32);
-          s.code_word = field(upd, 160, 32);
-          updates_used++;
-        end else if (loops.defined()) begin
-          bit [511:0] expected_update;
-          loops.update(ls, due.record, due.settings, due.task_id, carrier_ratio, s.carrier_word,
-                       s.code_word, expected_update);
-        end else begin
-          // without update records or a loop model the words are unknown
-          mode = LOST;
-          tasks_lost++;
-          store.note($sformatf("ch %0d: words after block %0d unknown, checks stop", index, b - 1));
-          return 1'b1;
-        end
+        s.carrier_word = updates_due[n].carrier_word;
+        s.code_word = updates_due[n].code_word;
       end
 
       // latch on the first sample of this block
       if (latches.size() > 0) begin
         ppy_model_cmd cmd = latches[0];
         if (latch_queue.size() == 0) begin
-          if (!final_mode) return 1'b0;
-          if (b >= must_block(cmd.ack_time) && store.required(b))
-            store.fail($sformatf("LATCH id %0d: no record for ch %0d", cmd.id, index));
-          if (b >= must_block(cmd.ack_time)) latch_consumed = 1'b1;
+          if (!final_mode && !store.lost_before(b)) return 1'b0;
+          if (b >= must_block(cmd.ack_time)) begin
+            if (store.required(b))
+              store.lose($sformatf("LATCH ch %0d of LATCH id %0d", index, cmd.id));
+            latch_consumed = 1'b1;
+          end
         end else begin
           longint unsigned t = field(latch_queue[0], 64, 48);
           if (t == block_start) begin
@@ -1783,43 +1829,49 @@ for block %0d, seen dump time %0d block %0d",
       end
 
       // every dump of the block must have been read before anything is committed
-      if (dump_queue.size() < expected_dumps.size() && !final_mode) return 1'b0;
+      if (dump_queue.size() < expected_dumps.size() && !final_mode && !store.lost_before(b))
+        return 1'b0;
 
       foreach (expected_dumps[n]) begin
-        if (n < dump_queue.size()) begin
+        if (taken < dump_queue.size() && field(dump_queue[taken], 64, 48) < BLOCK * (b + 1)) begin
           dumps_checked++;
-          void'(check_dump(expected_dumps[n], dump_queue[n]));
+          void'(check_dump(expected_dumps[n], dump_queue[taken]));
+          taken++;
         end else if (store.required(b)) begin
-          if (store.dropped_allowance > 0) store.dropped_allowance--;
-          else
-            store.fail($sformatf(
-                       "ch %0d: DUMP gen %0d at %0d is missing",
-                       index,
-                       field(
-                           expected_dumps[n], 16, 16
-                       ),
-                       field(
-                           expected_dumps[n], 64, 48
-                       )
-                       ));
+          store.lose($sformatf(
+                     "DUMP ch %0d gen %0d t %0d",
+                     index,
+                     field(
+                         expected_dumps[n], 16, 16
+                     ),
+                     field(
+                         expected_dumps[n], 64, 48
+                     )
+                     ));
         end
       end
 
       foreach (deferred[n]) store.fail(deferred[n]);
-      foreach (expected_updates[n]) begin
-        updates_checked++;
-        void'(check_update(expected_updates[n], update_queue[n]));
-      end
-      if (!loops.defined()) updates_checked += updates_used;
       if (swap_consumed) check_swap(swap_queue[0], swap_gen, swap_time);
       if (latch_cmd != null)
         check_latch(latch_queue[0], latch_view, latch_view.generation, latch_view.period_count,
                     latch_gen_post, latch_count_post, latch_cmd);
 
+      // loop updates in dump order, for the next block and the UPDATE records
+      if (loops.defined()) begin
+        foreach (next_due[n]) begin
+          bit [511:0] expected_update;
+          int unsigned loop_words[2];
+          loops.update(ls, next_due[n].record, next_due[n].settings, next_due[n].task_id,
+                       carrier_ratio, loop_words[0], loop_words[1], expected_update);
+          next_due[n].carrier_word = loop_words[0];
+          next_due[n].code_word = loop_words[1];
+          if (update_records) expected_update_queue.push_back(expected_update);
+        end
+      end
+
       // commit
-      for (int n = 0; n < expected_dumps.size() && dump_queue.size() > 0; n++)
-      void'(dump_queue.pop_front());
-      for (int n = 0; n < updates_used; n++) void'(update_queue.pop_front());
+      for (int n = 0; n < taken; n++) void'(dump_queue.pop_front());
       if (swap_consumed) void'(swap_queue.pop_front());
       if (latch_cmd != null) void'(latch_queue.pop_front());
       if (latch_consumed) void'(latches.pop_front());
@@ -1839,6 +1891,7 @@ for block %0d, seen dump time %0d block %0d",
       loop_st = ls;
       block++;
       blocks_run++;
+      match_updates(1'b0);
       return 1'b1;
     endfunction
 
@@ -1904,6 +1957,7 @@ for block %0d, seen dump time %0d block %0d",
 
     // sequence numbers and counts
     longint unsigned next_seq;
+    longint unsigned skipped_sequence;
     int unsigned records_checked;
     int unsigned records_by_type[256];
     int unsigned overflow_records;
@@ -1953,7 +2007,8 @@ for block %0d, seen dump time %0d block %0d",
       next_cmd_id = 0;
       next_seq = 0;
       store.reset_samples();
-      store.dropped_allowance = 0;
+      store.clear_losses();
+      skipped_sequence = 0;
       foreach (channels[c]) begin
         channels[c].reset();
         cmd_running[c] = 1'b0;
@@ -2229,10 +2284,25 @@ for block %0d, seen dump time %0d block %0d",
       if (is_channel_cmd && channel != cmd.channel())
         store.fail($sformatf(
                    "%s: channel %0d, command names %0d", record_name(rec), channel, cmd.channel()));
+      if (cmd.opcode == OP_SYNC && channel != cmd.channel())
+        store.fail($sformatf(
+                   "%s: channel %0d, SYNC names %0d", record_name(rec), channel, cmd.channel()));
       if (cmd.opcode != OP_SYNC && !is_channel_cmd && channel != 0)
         store.fail(
             $sformatf(
             "%s: channel %0d in the ACK of a command of no channel", record_name(rec), channel));
+
+      // a command that no channel executed carries generation 0
+      if (status inside {ACK_BAD_OPCODE, ACK_BAD_CHANNEL, ACK_BAD_DESCRIPTOR, ACK_UNSUPPORTED} &&
+          cmd.ack_gen != 0)
+        store.fail($sformatf(
+                   "%s: status 0x%02x with generation %0d, 0 expected",
+                   record_name(
+                       rec
+                   ),
+                   status,
+                   cmd.ack_gen
+                   ));
 
       // status by the ordered checks
       if (is_channel_cmd && cmd.channel() < num_channels) begin
@@ -2297,9 +2367,14 @@ same channel", record_name(rec), id, last.id));
       records_checked++;
       records_by_type[rtype]++;
 
-      // sequence numbers count every record accepted into the FIFO
-      if (seq != next_seq)
-        store.fail($sformatf("%s: sequence %0d expected", record_name(record), next_seq));
+      // Sequence numbers count every record accepted into the FIFO. Records lost to a write
+      // error leave a hole that the next OVERFLOW record must cover.
+      if (seq != next_seq) begin
+        longint unsigned skipped = (seq - next_seq) & 32'hFFFF_FFFF;
+        if (skipped >= 64'h8000_0000)
+          store.fail($sformatf("%s: sequence %0d expected", record_name(record), next_seq));
+        else skipped_sequence += skipped;
+      end
       next_seq = (seq + 1) & 32'hFFFF_FFFF;
 
       case (rtype)
@@ -2321,8 +2396,17 @@ same channel", record_name(rec), id, last.id));
           end
         end
         REC_OVERFLOW: begin
+          longint unsigned count = field(record, 128, 32);
           overflow_records++;
-          store.dropped_allowance += field(record, 128, 32);
+          if (channel != 0 || field(record, 16, 16) != 0)
+            store.fail($sformatf(
+                       "%s: an OVERFLOW record names no channel or generation", record_name(record)
+                       ));
+          if (count < skipped_sequence)
+              store.fail($sformatf("%s: counts %0d dropped records, but %0d sequence numbers were \
+skipped before it", record_name(record), count, skipped_sequence));
+          skipped_sequence = 0;
+          store.dropped_allowance += count;
         end
         default:
         store.fail($sformatf("%s: record type not produced by this release", record_name(record)));
@@ -2334,12 +2418,34 @@ same channel", record_name(rec), id, last.id));
       foreach (channels[c]) channels[c].progress(1'b1);
       foreach (commands[id])
       if (!commands[id].acked)
-        store.fail($sformatf("command ID %0d opcode 0x%02x got no ACK", id, commands[id].opcode));
+        store.lose($sformatf("ACK of command ID %0d opcode 0x%02x", id, commands[id].opcode));
+      if (skipped_sequence != 0)
+        store.fail(
+            $sformatf(
+            "%0d sequence numbers skipped and no OVERFLOW record after them", skipped_sequence));
+      if (store.missing > store.dropped_allowance) begin
+        store.fail($sformatf(
+                   "%0d expected records never read, OVERFLOW records account for %0d",
+                   store.missing,
+                   store.dropped_allowance
+                   ));
+        foreach (store.missing_names[n])
+        if (n < 20) $display("ppy_model:   not read: %s", store.missing_names[n]);
+      end
       store.final_phase = 1'b0;
     endfunction
 
     function int unsigned error_count();
       return store.errors;
+    endfunction
+
+    // Records the model expected and never saw, and drops reported by OVERFLOW records
+    function int unsigned records_missing();
+      return store.missing;
+    endfunction
+
+    function int unsigned records_reported_dropped();
+      return store.dropped_allowance;
     endfunction
 
     function void report();
@@ -2353,7 +2459,7 @@ same channel", record_name(rec), id, last.id));
       int unsigned lost = 0;
       foreach (channels[c]) begin
         dumps += channels[c].dumps_checked;
-        unchecked += channels[c].dumps_unchecked;
+        unchecked += channels[c].dumps_unchecked + channels[c].updates_unchecked;
         swaps += channels[c].swaps_checked;
         latches += channels[c].latches_checked;
         updates += channels[c].updates_checked;
@@ -2371,11 +2477,12 @@ same channel", record_name(rec), id, last.id));
       if (lost != 0 || unchecked != 0)
           $display("ppy_model: %0d tasks left unchecked after words became unknown, %0d records \
 skipped", lost, unchecked);
-      if (overflow_records != 0)
+      if (overflow_records != 0 || store.missing != 0)
         $display(
-            "ppy_model: %0d OVERFLOW records, %0d drops not matched",
+            "ppy_model: %0d OVERFLOW records report %0d drops, %0d expected records not read",
             overflow_records,
-            store.dropped_allowance
+            store.dropped_allowance,
+            store.missing
         );
       if (loops.defined()) $display("ppy_model: loop model loaded from %s", loops.table_path);
       else $display("ppy_model: no loop model, UPDATE records checked for header and block only");

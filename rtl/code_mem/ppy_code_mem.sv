@@ -1,7 +1,7 @@
 // Code memory: primary and secondary code tables with the correlator's chip streams
 //
 // Each table is a one-port RAM shared by the correlator streamers, the search
-// (not yet connected), the sync read port and host writes, in that order of
+// read port, the sync read port and host writes, in that order of
 // priority. There are two streamer sets: a prime loads the idle set while the
 // running slot streams from the other, and the group marked as a slot start
 // switches to it. Every group is looked up in the clock it arrives and its
@@ -22,6 +22,13 @@ module ppy_code_mem
     input  code_group_t                        corr_code_group,
     output logic                               code_corr_replica_valid,
     output logic        [SAMPLES_PER_WORD-1:0] code_corr_replica,
+
+    // Search reads of the primary table
+    input  logic                      search_code_read_valid = 1'b0,
+    output logic                      code_search_read_ready,
+    input  logic [PRIMARY_ADDR_W-1:0] search_code_read_addr = '0,
+    output logic                      code_search_read_data_valid,
+    output logic [        WORD_W-1:0] code_search_read_data,
 
     // Secondary sync reads
     input  logic                        sync_code_read_valid,
@@ -110,6 +117,7 @@ module ppy_code_mem
   logic                                                   sync_in_range;
   logic                                                   sync_return_q;
   logic                                                   sync_zero_q;
+  logic                                                   search_return_q;
 
   // Ports stay closed until the first clock after reset.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -240,7 +248,7 @@ module ppy_code_mem
   assign primary_corr_set = primary_set_request[!active_set_q] ? !active_set_q : active_set_q;
 
   assign primary_request[PRIMARY_CORR] = |primary_set_request;
-  assign primary_request[PRIMARY_SEARCH] = 1'b0;
+  assign primary_request[PRIMARY_SEARCH] = ports_open_q && search_code_read_valid;
   assign primary_request[PRIMARY_HOST]   = ports_open_q && host_code_write_valid &&
       !host_code_write.secondary;
 
@@ -257,8 +265,11 @@ module ppy_code_mem
 
   assign primary_en = |primary_grant;
   assign primary_we = primary_grant[PRIMARY_HOST];
-  assign primary_addr = primary_grant[PRIMARY_CORR] ?
-      primary_set_addr[primary_corr_set] : host_code_write.addr;
+  always_comb begin
+    if (primary_grant[PRIMARY_CORR]) primary_addr = primary_set_addr[primary_corr_set];
+    else if (primary_grant[PRIMARY_SEARCH]) primary_addr = search_code_read_addr;
+    else primary_addr = host_code_write.addr;
+  end
 
   ppy_ram_1p #(
       .DEPTH(PRIMARY_WORDS),
@@ -325,6 +336,7 @@ module ppy_code_mem
   assign code_host_write_ready = host_code_write.secondary ?
       secondary_grant[SECONDARY_HOST] : primary_grant[PRIMARY_HOST];
   assign code_sync_read_ready = secondary_grant[SECONDARY_SYNC];
+  assign code_search_read_ready = primary_grant[PRIMARY_SEARCH];
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -335,6 +347,14 @@ module ppy_code_mem
       if (secondary_grant[SECONDARY_SYNC]) sync_zero_q <= !sync_in_range;
     end
   end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) search_return_q <= 1'b0;
+    else search_return_q <= primary_grant[PRIMARY_SEARCH];
+  end
+
+  assign code_search_read_data_valid = search_return_q;
+  assign code_search_read_data       = primary_rdata;
 
   assign code_sync_read_data_valid = sync_return_q;
   assign code_sync_read_data       = sync_zero_q ? '0 : secondary_rdata;

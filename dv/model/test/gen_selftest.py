@@ -23,7 +23,7 @@ SIN = [2, 5, 8, 10, 12, 14, 15, 16, 16, 15, 14, 12, 10, 8, 5, 2,
        -2, -5, -8, -10, -12, -14, -15, -16, -16, -15, -14, -12, -10, -8, -5, -2]
 
 OP_ACQ, OP_TRK, OP_RECFG, OP_STOP, OP_LATCH = 0x01, 0x03, 0x05, 0x06, 0x07
-REC_ACK, REC_DUMP, REC_UPDATE, REC_SWAP, REC_LATCH = 1, 2, 3, 4, 5
+REC_ACK, REC_DUMP, REC_UPDATE, REC_SWAP, REC_LATCH, REC_OVERFLOW = 1, 2, 3, 4, 5, 6
 ACK_OK, ACK_BAD_OPCODE, ACK_BAD_SPACING, ACK_BAD_STATE = 0x00, 0x10, 0x16, 0x18
 ACK_UNSUPPORTED = 0x20
 ACK_BAD_CHANNEL, ACK_BAD_DESCRIPTOR, ACK_BAD_CODE, ACK_BAD_TCOH = 0x11, 0x12, 0x13, 0x14
@@ -542,11 +542,25 @@ def emit(sc, gains, mutation=None):
             rec = put(rec, 320, 38, get(rec, 320, 38) + 1)
         script.lines[n] = ("REC", rec)
 
+    # A DUMP and its UPDATE lost to a write error keep their sequence numbers, dropped behind a
+    # full FIFO they take none; either way an OVERFLOW record follows a few records later
+    if mutation in ("write_error", "ring_drop", "overflow_short"):
+        update = next(n for n in recs if n > target and get(script.lines[n][1], 0, 8) == REC_UPDATE)
+        numbered = mutation != "ring_drop"
+        script.lines[target] = ("LOST", numbered)
+        script.lines[update] = ("LOST", numbered)
+        later = [n for n in recs if n > update][3]
+        count = 1 if mutation == "overflow_short" else 2
+        script.lines.insert(later, ("REC", put(header(REC_OVERFLOW, 0, 0, 0), 128, 32, count)))
+
     final = []
     script.seq = 0
     skip_seq = mutation == "sequence"
     for line in script.lines:
         if line is None:
+            continue
+        if line[0] == "LOST":
+            script.seq += 1 if line[1] else 0
             continue
         if isinstance(line, tuple):
             if skip_seq and get(line[1], 0, 8) == REC_DUMP:
@@ -726,6 +740,11 @@ def main():
     for fault in faults:
         lines += emit(scenarios[0], gains, fault)
         lines.append("T fault_%s fault" % fault)
+    for loss in ["write_error", "ring_drop"]:
+        lines += emit(scenarios[0], gains, loss)
+        lines.append("T lost_%s clean" % loss)
+    lines += emit(scenarios[0], gains, "overflow_short")
+    lines.append("T fault_overflow_short fault")
     with open(args.out, "w") as f:
         f.write("\n".join(lines) + "\n")
 

@@ -1,0 +1,180 @@
+// AXI4 write slave and DRAM model behind the record master
+class ppy_tb_axi_memory;
+  virtual ppy_tb_axi_if         vif;
+  ppy_tb_rng                    rng;
+  int unsigned                  aw_ready_percent;
+  int unsigned                  w_ready_percent;
+  int unsigned                  max_b_latency;
+  longint                       error_burst;
+  bit                   [  1:0] error_resp;
+
+  // Ring layout the writer must follow
+  bit                   [ 39:0] ring_base;
+  int unsigned                  ring_size_log2;
+  longint unsigned              next_index;
+  longint unsigned              acked_index;
+  bit                           stopped;
+
+  bit                   [ 63:0] mem[bit               [39:0]];
+  longint unsigned              line_index[bit        [39:0]];
+
+  longint unsigned              aw_count;
+  longint unsigned              burst_count;
+  longint unsigned              b_count;
+  longint unsigned              error_count;
+  int unsigned                  max_outstanding;
+
+  local bit             [ 39:0] aw_queue         [$];
+  local longint                 aw_index_queue   [$];
+  local bit             [511:0] w_queue          [$];
+  local bit             [511:0] w_current;
+  local int                     w_beat;
+  local int                     b_wait;
+  local bit                     b_busy;
+  local bit             [  1:0] b_resp;
+  local longint                 b_index;
+
+  function new(virtual ppy_tb_axi_if port, ppy_tb_rng delays);
+    vif = port;
+    rng = delays;
+    aw_ready_percent = 70;
+    w_ready_percent = 70;
+    max_b_latency = 12;
+    error_burst = -1;
+    error_resp = 2'b10;
+    ring_base = '0;
+    ring_size_log2 = 4;
+    max_outstanding = 0;
+    clear();
+  endfunction
+
+  // Slave side of ARESETn
+  function void clear();
+    aw_queue.delete();
+    aw_index_queue.delete();
+    w_queue.delete();
+    w_beat = 0;
+    b_busy = 0;
+    next_index = 0;
+    acked_index = 0;
+    stopped = 0;
+    aw_count = 0;
+    burst_count = 0;
+    b_count = 0;
+    vif.awready = 0;
+    vif.wready = 0;
+    vif.bvalid = 0;
+    vif.bid = '0;
+    vif.bresp = '0;
+  endfunction
+
+  // Firmware set RING_CTRL.ENABLE again after an error
+  function void restart(longint unsigned ring_done);
+    stopped = 0;
+    next_index = ring_done;
+    acked_index = ring_done;
+  endfunction
+
+  function bit [39:0] slot_address(longint unsigned index);
+    longint unsigned slot = index & ((64'd1 << ring_size_log2) - 1);
+    return ring_base + 40'(slot * 64);
+  endfunction
+
+  task automatic run();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        clear();
+        continue;
+      end
+      sample_aw();
+      sample_w();
+      step_b();
+      vif.awready <= rng.percent(aw_ready_percent);
+      vif.wready  <= rng.percent(w_ready_percent);
+    end
+  endtask
+
+  local function void sample_aw();
+    bit [39:0] expected;
+    if (!(vif.awvalid && vif.awready)) return;
+    expected = slot_address(next_index);
+    if (vif.awaddr != expected)
+      $error(
+          "record burst %0d to %h, the ring puts record %0d at %h",
+          aw_count,
+          vif.awaddr,
+          next_index,
+          expected
+      );
+    aw_queue.push_back(vif.awaddr);
+    aw_index_queue.push_back(longint'(next_index));
+    next_index++;
+    aw_count++;
+    if (aw_count - b_count > 4)
+      $error("record master has %0d bursts outstanding, the limit is 4", aw_count - b_count);
+    if (aw_count - b_count > max_outstanding) max_outstanding = int'(aw_count - b_count);
+  endfunction
+
+  local function void sample_w();
+    if (!(vif.wvalid && vif.wready)) return;
+    w_current[64*w_beat+:64] = vif.wdata;
+    if (vif.wlast != (w_beat == 7))
+      $error("m_axi_wlast is %0b on beat %0d of a burst", vif.wlast, w_beat);
+    if (w_beat == 7) begin
+      w_queue.push_back(w_current);
+      w_beat = 0;
+    end else begin
+      w_beat++;
+    end
+  endfunction
+
+  local function void step_b();
+    if (b_busy) begin
+      if (vif.bvalid && vif.bready) begin
+        vif.bvalid <= 0;
+        b_busy = 0;
+        b_count++;
+        if (b_resp != 2'b00) stopped = 1;
+        else if (!stopped && longint'(acked_index) == b_index) acked_index++;
+      end else if (!vif.bvalid) begin
+        if (b_wait > 0) b_wait--;
+        else vif.bvalid <= 1;
+      end
+      return;
+    end
+    if (aw_queue.size() > 0 && w_queue.size() > 0) begin
+      bit [39:0] addr = aw_queue.pop_front();
+      longint index = aw_index_queue.pop_front();
+      bit [511:0] data = w_queue.pop_front();
+      bit error = longint'(burst_count) == error_burst;
+      if (error) begin
+        b_resp = error_resp;
+        error_count++;
+      end else begin
+        b_resp = 2'b00;
+        for (int beat = 0; beat < 8; beat++) mem[addr+40'(8*beat)] = data[64*beat+:64];
+        line_index[addr] = longint'(index);
+      end
+      burst_count++;
+      b_index = index;
+      b_busy  = 1;
+      b_wait  = rng.below(max_b_latency + 1);
+      vif.bid   <= '0;
+      vif.bresp <= b_resp;
+    end
+  endfunction
+
+  function int w_beat_count();
+    return w_beat;
+  endfunction
+
+  function bit [511:0] read_record(bit [39:0] addr);
+    bit [511:0] record;
+    for (int beat = 0; beat < 8; beat++) begin
+      bit [39:0] a = addr + 40'(8 * beat);
+      record[64*beat+:64] = mem.exists(a) ? mem[a] : '0;
+    end
+    return record;
+  endfunction
+endclass

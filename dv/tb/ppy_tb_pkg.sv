@@ -1,0 +1,116 @@
+// Class-based top-level testbench
+// verilator lint_off DECLFILENAME
+// The package includes one file per group of classes, named after the group.
+package ppy_tb_pkg;
+  import ppy_pkg::*;
+  import ppy_model_pkg::*;
+
+  import "DPI-C" function int ppy_tb_error_count();
+  import "DPI-C" function void ppy_tb_error_limit(input int limit);
+
+  `include "ppy_tb_regs.svh"
+  `include "ppy_tb_rng.svh"
+  `include "ppy_tb_signal.svh"
+  `include "ppy_tb_axil_driver.svh"
+  `include "ppy_tb_axi_memory.svh"
+  `include "ppy_tb_fe_driver.svh"
+  `include "ppy_tb_env.svh"
+  `include "ppy_tb_tests.svh"
+
+  function automatic ppy_tb_test make_test(string name, ppy_tb_env env);
+    ppy_tb_test_smoke smoke;
+    ppy_tb_test_l5_track l5_track;
+    ppy_tb_test_e1_boc e1_boc;
+    ppy_tb_test_l1c_tmboc l1c_tmboc;
+    ppy_tb_test_all_channels all_channels;
+    ppy_tb_test_code_wrap code_wrap;
+    ppy_tb_test_field_checks field_checks;
+    ppy_tb_test_recfg recfg;
+    ppy_tb_test_recfg_epoch recfg_epoch;
+    ppy_tb_test_latch_all latch_all;
+    ppy_tb_test_ring_full ring_full;
+    ppy_tb_test_core_reset core_reset;
+    ppy_tb_test_fe_reset fe_reset;
+    ppy_tb_test_ring_error ring_error;
+    ppy_tb_test_ring_drain ring_drain;
+    ppy_tb_test_recfg_epoch_clock recfg_epoch_clock;
+    ppy_tb_test_retask_in_flight retask_in_flight;
+    ppy_tb_test_fe_reset_all fe_reset_all;
+    case (name)
+      "smoke": begin
+        smoke = new(env);
+        return smoke;
+      end
+      "l5_track": begin
+        l5_track = new(env);
+        return l5_track;
+      end
+      "e1_boc": begin
+        e1_boc = new(env);
+        return e1_boc;
+      end
+      "l1c_tmboc": begin
+        l1c_tmboc = new(env);
+        return l1c_tmboc;
+      end
+      "all_channels": begin
+        all_channels = new(env);
+        return all_channels;
+      end
+      "code_wrap": begin
+        code_wrap = new(env);
+        return code_wrap;
+      end
+      "field_checks": begin
+        field_checks = new(env);
+        return field_checks;
+      end
+      "recfg": begin
+        recfg = new(env);
+        return recfg;
+      end
+      "recfg_epoch": begin
+        recfg_epoch = new(env);
+        return recfg_epoch;
+      end
+      "latch_all": begin
+        latch_all = new(env);
+        return latch_all;
+      end
+      "ring_full": begin
+        ring_full = new(env);
+        return ring_full;
+      end
+      "core_reset": begin
+        core_reset = new(env);
+        return core_reset;
+      end
+      "fe_reset": begin
+        fe_reset = new(env);
+        return fe_reset;
+      end
+      "ring_error": begin
+        ring_error = new(env);
+        return ring_error;
+      end
+      "ring_drain": begin
+        ring_drain = new(env);
+        return ring_drain;
+      end
+      "recfg_epoch_clock": begin
+        recfg_epoch_clock = new(env);
+        return recfg_epoch_clock;
+      end
+      "retask_in_flight": begin
+        retask_in_flight = new(env);
+        return retask_in_flight;
+      end
+      "fe_reset_all": begin
+        fe_reset_all = new(env);
+        return fe_reset_all;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage
+// verilator lint_on DECLFILENAME

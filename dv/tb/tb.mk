@@ -1,0 +1,53 @@
+# Top-level testbench: tb-<test> and tb-<test>-build for every test in the list, tb-build, tb-suite, tb-lint
+
+RTL ?= rtl
+BUILD ?= build
+
+TB_CASES := dv/tests/cases/tb_tests.txt
+TB_BUILD = $(BUILD)/tb
+TB_RTL_LISTS = $(RTL)/ppy_src.f $(RTL)/ppy_checkers.f
+TB_RTL_FLAGS = $(foreach list,$(TB_RTL_LISTS),-F $(list))
+TB_MODEL := dv/model/ppy_model_pkg.sv
+TB_SOURCES := $(TB_MODEL) $(shell cat dv/tb/tb.f) $(wildcard dv/tb/*.svh) dv/tb/ppy_tb_dpi.cpp
+TB_JOBS ?= 2
+
+tb_field = $(shell awk -v n=$(1) '$$1 == n {print $$$(2)}' $(TB_CASES))
+tb_plusargs = $(shell awk -v n=$(1) '$$1 == n {for (k = 4; k <= NF; k++) printf "%s ", $$k}' $(TB_CASES))
+TB_TESTS := $(shell awk '!/^\#/ && NF {print $$1}' $(TB_CASES))
+
+TB_PARAMS_small := -GNUM_CHANNELS=8 -GNUM_LANES=64
+TB_PARAMS_full := -GNUM_CHANNELS=48 -GNUM_LANES=512
+
+# Lint of the testbench itself is tb-lint; the block's lint is the project's lint target
+TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --timescale 1ns/1fs --x-initial unique --x-assign unique \
+  -Idv/tb --top-module ppy_tb_top -j $(TB_JOBS) -CFLAGS -O1
+
+$(TB_BUILD)/%/Vppy_tb_top: $(TB_SOURCES) $(TB_RTL_LISTS) $(wildcard $(RTL)/*/*.sv $(RTL)/*/*.f)
+	@mkdir -p $(@D)
+	verilator $(TB_VFLAGS) $(TB_PARAMS_$*) -Mdir $(@D)/obj -o ../Vppy_tb_top \
+	  $(TB_RTL_FLAGS) $(TB_MODEL) -f dv/tb/tb.f dv/tb/ppy_tb_dpi.cpp > $(@D)/build.log 2>&1 || \
+	  { tail -n 40 $(@D)/build.log; exit 1; }
+
+TB_BUILD_TARGETS := $(addsuffix -build,$(addprefix tb-,$(TB_TESTS)))
+
+.PHONY: tb-build tb-suite tb-lint $(addprefix tb-,$(TB_TESTS)) $(TB_BUILD_TARGETS)
+
+tb-build: $(TB_BUILD)/small/Vppy_tb_top $(TB_BUILD)/full/Vppy_tb_top
+
+# Each test builds the variant that its line in the list names
+.SECONDEXPANSION:
+$(TB_BUILD_TARGETS): tb-%-build: $(TB_BUILD)/$$(call tb_field,$$*,2)/Vppy_tb_top
+
+$(addprefix tb-,$(TB_TESTS)): tb-%: tb-%-build
+	$(TB_BUILD)/$(call tb_field,$*,2)/Vppy_tb_top +seed=$(call tb_field,$*,3) \
+	  +verilator+seed+$(call tb_field,$*,3) +verilator+rand+reset+2 $(call tb_plusargs,$*)
+
+tb-suite: tb-build
+	@awk '!/^#/ && NF {print "tb-" $$1, "tb-" $$1}' $(TB_CASES) > $(TB_BUILD)/suite.txt
+	RTL=$(RTL) BUILD=$(BUILD) bash dv/run_suite.sh $(TB_BUILD)/suite.txt
+
+tb-lint:
+	verilator --lint-only -Wall --timescale 1ns/1fs -Idv/tb --top-module ppy_tb_top \
+	  $(TB_PARAMS_small) $(TB_RTL_FLAGS) $(RTL)/lint_waivers.vlt $(TB_MODEL) dv/model/model_lint.vlt dv/tb/tb_waivers.vlt \
+	  -f dv/tb/tb.f
