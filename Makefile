@@ -24,7 +24,7 @@ all: lint test elab
 lint: lint-verilator lint-slang lint-units
 
 # Units not yet instantiated by ppy_top are linted on their own
-LINT_UNITS := search:ppy_search
+LINT_UNITS := search:ppy_search sec_sync:ppy_sec_sync
 lint-units:
 	@for entry in $(LINT_UNITS); do \
 	  unit=$${entry%%:*}; top=$${entry#*:}; \

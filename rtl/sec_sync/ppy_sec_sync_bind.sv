@@ -1,0 +1,2 @@
+// Checker binding of the secondary sync unit
+bind ppy_sec_sync ppy_sec_sync_checker u_checker (.*);

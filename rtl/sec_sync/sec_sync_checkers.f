@@ -1,0 +1,2 @@
+ppy_sec_sync_checker.sv
+ppy_sec_sync_bind.sv
