@@ -5,87 +5,53 @@ set -euo pipefail
 unit=$1 count=$2 test=$3
 table=dv/mutants/mutants.tsv
 seed_file=$(mktemp)
-trap 'rm -f "$seed_file"' EXIT
-yes "popayan-bb-$unit" | head -c 65536 >"$seed_file"
+candidates=$(mktemp)
+trap 'rm -f "$seed_file" "$candidates"' EXIT
+head -c 65536 < <(yes "popayan-bb-$unit") >"$seed_file"
 
-# Fault operators, tried in this order on each drawn line
-operators=(
-  '==|!='
-  '!=|=='
-  '&&|||'
-  '|||&&'
-  ' < | <= '
-  ' > | >= '
-  ' + | - '
-  ' - | + '
-  "1'b1|1'b0"
-  "1'b0|1'b1"
-  ' & | | '
-  ' | | & '
-  ' ^ | & '
-  "'1|'0"
-  "'0|'1"
-  '~|'
-)
-
-mutate() {
-  local text=$1 pair old new
-  for pair in "${operators[@]}"; do
-    old=${pair%%|*}
-    new=${pair#*|}
-    [[ $pair == '&&|||' ]] && { old='&&'; new='||'; }
-    [[ $pair == '|||&&' ]] && { old='||'; new='&&'; }
-    if [[ $text == *"$old"* ]]; then
-      printf '%s' "${text/"$old"/"$new"}"
-      return 0
-    fi
-  done
-  return 1
-}
-
-# Candidate lines: statements with an operator, outside comments and checkers
-candidates() {
-  local file
-  for file in $(ls rtl/"$unit"/*.sv | grep -v checker | sort); do
-    awk -v f="$file" '
-      /^[[:space:]]*\/\// { next }
-      /^[[:space:]]*(module|input|output|import|parameter|localparam|typedef|`)/ { next }
-      /(==|!=|&&|\|\||[^<] < | > | \+ | - |1.b[01]| & | \| | \^ |.[01][^0-9]|~)/ { print f ":" NR }
-    ' "$file"
-  done
-}
-
-is_control() {
-  [[ $1 =~ (valid|ready|state|enable|_en[^a-z]|pending|busy|start|done|count|if\ \(|case|full|empty|grant|request) ]]
-}
-
-control=() data=()
-while IFS= read -r location; do
-  file=${location%%:*} line=${location##*:}
-  text=$(sed -n "${line}p" "$file")
-  if is_control "$text"; then control+=("$location"); else data+=("$location"); fi
-done < <(candidates)
+# Statement lines of the unit (checkers excluded) with a fault from the fixed operator list,
+# one line per candidate: class, file, line number, mutated text
+python3 - "$unit" >"$candidates" <<'PY'
+import glob, re, sys
+unit = sys.argv[1]
+operators = [
+    (" == ", " != "), (" != ", " == "), (" && ", " || "), (" || ", " && "),
+    (" < ", " <= "), (" > ", " >= "), (" + ", " - "), (" - ", " + "),
+    ("1'b1", "1'b0"), ("1'b0", "1'b1"), (" & ", " | "), (" | ", " & "),
+    (" ^ ", " & "), ("'1", "'0"), ("'0", "'1"), ("!", ""), ("~", ""),
+]
+skip = re.compile(r"^\s*(//|logic\b|wire\b|bit\b|int\b|localparam\b|parameter\b|typedef\b|input\b|output\b|"
+                  r"import\b|module\b|endmodule|package\b|`|for \(genvar|assert\b|assume\b|cover\b|\w+\s*:\s*assert)")
+control = re.compile(r"valid|ready|state|enable|_en\b|pending|busy|start|done|count|\bif \(|case|full|empty|grant|request|reset|rst")
+for path in sorted(glob.glob(f"rtl/{unit}/*.sv")):
+    if "checker" in path or path.endswith("_bind.sv"):
+        continue
+    for number, text in enumerate(open(path).read().split("\n"), 1):
+        if skip.search(text) or "<= " in text and " <= " not in text:
+            continue
+        code = text.split("//")[0]
+        for old, new in operators:
+            position = code.find(old)
+            if old == "!" and (position < 0 or code[position:position + 2] == "!="):
+                continue
+            if position >= 0:
+                mutated = text[:position] + new + text[position + len(old):]
+                kind = "control" if control.search(code) else "data"
+                print(f"{kind}\t{path}\t{number}\t{mutated}")
+                break
+PY
 
 want_control=$(((count + 1) / 2))
 want_data=$((count - want_control))
-next_id=$(($(grep -cv '^#' "$table" 2>/dev/null || echo 0) + 1))
+rows=$(grep -cv '^#' "$table" || true)
+next_id=$((rows + 1))
 
-emit() {
-  local class=$1 location=$2 file line text mutated
-  file=${location%%:*} line=${location##*:}
-  text=$(sed -n "${line}p" "$file")
-  mutated=$(mutate "$text") || return 1
-  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$class" "$text" "$mutated" "$test" >>"$table"
-  next_id=$((next_id + 1))
-}
-
-picked=0
-for location in $(printf '%s\n' "${control[@]}" | shuf --random-source="$seed_file"); do
-  [[ $picked -ge $want_control ]] && break
-  emit control "$location" && picked=$((picked + 1))
-done
-picked=0
-for location in $(printf '%s\n' "${data[@]}" | shuf --random-source="$seed_file"); do
-  [[ $picked -ge $want_data ]] && break
-  emit data "$location" && picked=$((picked + 1))
+for class in control data; do
+  want=$want_data
+  [[ $class == control ]] && want=$want_control
+  while IFS=$'\t' read -r kind file line mutated; do
+    text=$(sed -n "${line}p" "$file")
+    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$next_id" "$unit" "$file" "$line" "$kind" "$text" "$mutated" "$test" >>"$table"
+    next_id=$((next_id + 1))
+  done < <(grep "^$class	" "$candidates" | shuf --random-source="$seed_file" | head -n "$want")
 done

@@ -4,18 +4,15 @@ set -uo pipefail
 table=$1
 work=${BUILD:-build}/mutants
 mkdir -p "$work"
-killed=0 survived=0 broken=0 waived=0 total=0
 
-while IFS=$'\t' read -r id unit file line class old new test waiver; do
-  [[ -z ${id:-} || $id == \#* || $id == id ]] && continue
-  total=$((total + 1))
-  copy=$work/$id
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 waiver=$7
+  local copy=$work/$id status
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl "$copy/rtl"
-  target=$copy/$file
   # The drawn line may have moved since the draw; a line whose text is gone or no longer unique breaks the row
-  if ! OLD="$old" NEW="$new" LINE="$line" python3 - "$target" <<'PY'
+  if ! OLD="$old" NEW="$new" LINE="$line" python3 - "$copy/$file" <<'PY'
 import os, sys
 path = sys.argv[1]
 lines = open(path).read().split("\n")
@@ -31,31 +28,37 @@ open(path, "w").write("\n".join(lines))
 PY
   then
     echo "$id BROKEN: $file no longer holds the drawn line once"
-    broken=$((broken + 1))
-    continue
+    return
   fi
   if ! make --no-print-directory RTL="$copy/rtl" BUILD="$copy/build" "$test-build" >"$copy/build.log" 2>&1; then
     echo "$id BROKEN: the mutant does not build (not a kill)"
-    broken=$((broken + 1))
-    continue
+    return
   fi
   timeout "${MUTANT_TIMEOUT:-900}" make --no-print-directory RTL="$copy/rtl" BUILD="$copy/build" "$test" >"$copy/test.log" 2>&1
   status=$?
   if [[ $status -eq 124 ]]; then
     echo "$id TIMEOUT: wall-clock limit reached (not a kill)"
-    survived=$((survived + 1))
   elif [[ $status -ne 0 ]] || ! grep -Eq '^[A-Za-z]*:? *[1-9][0-9]* passed, 0 failed' "$copy/test.log" ||
     grep -Eq 'passed, [1-9][0-9]* failed' "$copy/test.log"; then
     echo "$id KILLED by $test"
-    killed=$((killed + 1))
-  elif [[ -n ${waiver:-} ]]; then
-    echo "$id SURVIVED, waived: $waiver"
-    waived=$((waived + 1))
+  elif [[ -n $waiver ]]; then
+    echo "$id WAIVED: $waiver"
   else
     echo "$id SURVIVED $test ($file:$line)"
-    survived=$((survived + 1))
   fi
-done <"$table"
+  rm -rf "$copy/rtl" "$copy/build"
+}
+export -f run_row
+export work
 
-echo "mutants: $total drawn, $killed killed, $survived survived, $waived waived, $broken broken"
-[[ $total -gt 0 && $survived -eq 0 && $broken -eq 0 ]]
+results=$work/results.txt
+grep -v '^#' "$table" | awk -F'\t' 'NF >= 8' |
+  while IFS=$'\t' read -r id unit file line class old new test waiver; do
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:-}"
+  done | xargs -0 -n 7 -P "${MUTANT_JOBS:-$(nproc)}" bash -c 'run_row "$@"' _ | sort | tee "$results"
+
+total=$(wc -l <"$results")
+killed=$(grep -c ' KILLED ' "$results")
+waived=$(grep -c ' WAIVED' "$results")
+echo "mutants: $total run, $killed killed, $waived waived, $((total - killed - waived)) not killed"
+[[ $total -gt 0 && $((killed + waived)) -eq $total ]]
