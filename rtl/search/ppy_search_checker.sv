@@ -15,12 +15,12 @@ module ppy_search_checker
     input record_t search_host_record,
     input logic    search_code_read_valid,
     input logic    code_search_read_ready,
-    input logic    replay_valid_q,
+    input logic    replay_valid,
     input logic    running_ready,
     input logic    replica_swap,
     input logic    preload_done,
-    input logic [2:0] queue_count_q,
-    input logic [3:0] ack_count_q,
+    input logic [2:0] queue_count,
+    input logic [3:0] ack_count,
     input logic    scan_read,
     input logic    scan_bank,
     input logic    unload_valid,
@@ -50,13 +50,13 @@ module ppy_search_checker
 
   // Queue and acknowledgment FIFO bounds
   queue_bound :
-  assert property (queue_count_q <= 3'(QUEUE_DEPTH));
+  assert property (queue_count <= 3'(QUEUE_DEPTH));
   ack_bound :
-  assert property (ack_count_q <= 4'(ACK_FIFO_DEPTH));
+  assert property (ack_count <= 4'(ACK_FIFO_DEPTH));
 
   // The replay never waits for a code word, and the shadow is full at a swap
   replica_in_time :
-  assert property (replay_valid_q |-> running_ready);
+  assert property (replay_valid |-> running_ready);
   shadow_in_time :
   assert property (replica_swap |-> preload_done);
 

@@ -10,6 +10,7 @@ import sys
 import numpy as np
 
 MASK32 = (1 << 32) - 1
+LOOKUP = 9  # testbench step that reads the handoff of all four peaks of a tag
 COS = [16, 15, 14, 12, 10, 8, 5, 2, -2, -5, -8, -10, -12, -14, -15, -16,
        -16, -15, -14, -12, -10, -8, -5, -2, 2, 5, 8, 10, 12, 14, 15, 16]
 SIN = [COS[(i - 8) % 32] for i in range(32)]
@@ -262,7 +263,7 @@ def post_passes(acq, code_bits, samp_i, samp_q, peaks, lanes, lane_sums):
             top = int(vals.max())
             if best is None or top > best[0]:
                 best = (top, o)
-        peak.extend([phase, best[1]])
+        peak.extend([phase, best[1], chip, frac])
     return passes
 
 
@@ -288,6 +289,25 @@ def update(peaks, cand, s, pf):
 # Resolved phase and refinement offset of each peak, and the pass count. A record whose only
 # differences are in these fields is a known issue until the post-passes are built.
 POST_FIELDS = [0xFFFF | (0xF << 40)] * 4 + [0, ((1 << 18) - 1) << 16]
+
+
+CHIP_RATE_WORD = 0x08000000  # the testbench descriptor's chip rate word
+
+
+def handoff(acq, peak, refined=True):
+    """Code phase at S0 and Doppler word of one peak, per the Result table and handoff section.
+    With refined False the main-pass phase and bin Doppler stand in for the post-pass results."""
+    d = acq.spc_in >> acq.spc_log
+    dop_b = (acq.first + peak[0] * acq.step) & MASK32
+    if refined:
+        dop = (dop_b + ((peak[6] * signed32(acq.step)) >> 3)) & MASK32
+        chip, frac = peak[7], peak[8]
+    else:
+        dop = dop_b
+        chip, frac = peak[3], peak[4]
+    rate_in = signed32(CHIP_RATE_WORD + ((signed32(dop) * acq.ratio) >> 32))
+    total = ((chip << 32) + frac - ((rate_in * (d - 1)) >> 1)) % (acq.length << 32)
+    return total >> 32, total & MASK32, dop
 
 
 def value_field(v):
@@ -333,6 +353,7 @@ def gen(out, lanes):
     expected = []
     code_words = {}
     snaps = []
+    snaps_codes = []
 
     def load_code(slot, length):
         bits = [int(v) for v in rng.integers(0, 2, length)]
@@ -345,6 +366,7 @@ def gen(out, lanes):
         return bits
 
     def snapshot(codes):
+        snaps_codes.append(codes)
         words = []
         for w in range(-(-len(codes) // 16)):
             word = 0
@@ -363,6 +385,20 @@ def gen(out, lanes):
         if record is not None:
             expected.append(f"rec {name} " + ' '.join(f'{w:016x}' for w in record))
 
+    def lookup_step(name, tag, acq=None, peaks=(), s0=None):
+        # An entry is found for every valid peak of the newest untruncated result of the tag
+        steps.append(f"{name} {LOOKUP} {tag:08x} 0 0 0 0 0 0 0 0 0 -1 none 0")
+        for i in range(4):
+            if acq is not None and i < len(peaks):
+                spec = handoff(acq, peaks[i])
+                main = handoff(acq, peaks[i], refined=False)
+                fixed = (f"{s0 if s0 is not None else 1024 * (7 + acq.tag):x} {acq.slot:x} "
+                         f"{acq.length:x} 0")
+                expected.append(f"look {name} {i} 1 {fixed} {spec[0]:x} {spec[1]:x} {spec[2]:x} "
+                                f"main {main[0]:x} {main[1]:x} {main[2]:x}")
+            else:
+                expected.append(f"look {name} {i} 0")
+
     # 1,023-chip BPSK, fold 1, three bins
     bits_a = load_code(0, 1023)
     acq = Acq(tag=0x101, slot=0, length=1023, spc_in=8, spc_log=0, tcoh=1, nnc=2,
@@ -372,6 +408,8 @@ def gen(out, lanes):
     idx = snapshot(codes)
     peaks, noise, cells, passes = search(acq, bits_a, codes, lanes)
     acq_step('bpsk_fold1', acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
+    lookup_step('look_bpsk_fold1', acq.tag, acq, peaks)
+    bpsk_snapshot = idx
 
     # 4,092-chip BOC, fold 4 and fold 2, true phase in different quarters
     bits_b = load_code(2, 4092)
@@ -385,6 +423,7 @@ def gen(out, lanes):
         peaks, noise, cells, passes = search(acq, bits_b, codes, lanes)
         acq_step(f'boc_fold{1 << fold_log}', acq, idx, 'OK',
                  record_words(peaks, noise, cells, passes, acq.tag))
+        lookup_step(f'look_boc_fold{1 << fold_log}', acq.tag, acq, peaks)
 
     # Fold 2 and 4 with the true phase in each quarter or half of the code, window on the folded peak
     for fold_log in (1, 2):
@@ -411,6 +450,7 @@ def gen(out, lanes):
     idx = snapshot(codes)
     peaks, noise, cells, passes = search(acq, bits_a, codes, lanes)
     acq_step('bin_edge', acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
+    lookup_step('look_bin_edge', acq.tag, acq, peaks)
 
     # Sideband mode with a window, then a reuse of the same snapshot
     acq = Acq(tag=0x301, slot=2, length=4092, spc_in=8, spc_log=2, fold_log=2, modulation=1,
@@ -426,6 +466,7 @@ def gen(out, lanes):
                sideband=0, reuse=1, window=1, wstart=10, wlen=20)
     peaks, noise, cells, passes = search(acq2, bits_b, codes, lanes)
     acq_step('reuse', acq2, -1, 'OK', record_words(peaks, noise, cells, passes, acq2.tag))
+    lookup_step('look_reuse', acq2.tag, acq2, peaks, s0=1024 * (7 + acq.tag))
 
     # Field checks, in the order of the Commands table
     bad = [
@@ -450,6 +491,8 @@ def gen(out, lanes):
     acq_step('gap_mid', acq, idx, 'OK', [0, 0, 0, 0], event='gap', delay=20000)
     acq_step('reuse_after_gap', Acq(tag=0x402, reuse=1, length=1023, nnc=2, bins=1), -1,
              'BAD_STATE')
+    lookup_step('look_after_gap', 0x240)
+    lookup_step('look_gap_mid', 0x401)
 
     # Queue full, then an ABORT behind it while the first capture runs
     for i in range(6):
@@ -458,8 +501,73 @@ def gen(out, lanes):
                  event='hold' if i == 0 else 'none')
     steps.append('abort 2 0 0 0 0 0 0 0 0 0 0 -1 none 0')
     expected.append('ack abort 00')
+    expected.append('order burst5 abort burst1 burst2 burst3 burst4 burst0')
     acq_step('reuse_after_abort', Acq(tag=0x510, reuse=1, length=1023, nnc=2, bins=1), -1,
              'BAD_STATE')
+
+    # ABORT a few clocks after an ACQ, so it meets the ACQ while it starts or waits for its
+    # capture, and the ACQ's acknowledgment waits behind the ABORT's own
+    for delay in range(8):
+        name = f'start_abort{delay}'
+        acq_step(name, Acq(tag=0x600 + delay, length=1023, nnc=2, bins=1), bpsk_snapshot,
+                 'ABORTED', event='abort', delay=delay)
+        expected.append(f'ack {name}_abort 00')
+        expected.append(f'order {name}_abort {name}')
+
+    # The same with a queued ACQ behind a capture that never ends
+    for delay in range(3):
+        head, queued = f'held{delay}', f'queued{delay}'
+        acq_step(head, Acq(tag=0x610 + delay, length=1023, nnc=2, bins=1), bpsk_snapshot,
+                 'ABORTED', event='hold')
+        acq_step(queued, Acq(tag=0x618 + delay, length=1023, nnc=2, bins=1), bpsk_snapshot,
+                 'ABORTED', event='abort', delay=delay)
+        expected.append(f'ack {queued}_abort 00')
+        expected.append(f'order {queued}_abort {queued} {head}')
+
+    # A second ACQ whose check ends around the clock in which the first one's capture ends,
+    # so the queue and the capture acknowledgment meet in one of these clocks
+    for delay in range(276, 296):
+        first = Acq(tag=0x700 + 2 * (delay - 276), length=1023, nnc=2, bins=1, window=1,
+                    wstart=660, wlen=64)
+        second = Acq(tag=first.tag + 1, length=1023, nnc=2, bins=1, window=1, wstart=400,
+                     wlen=64)
+        for name, a, event in ((f'race_first{delay}', first, 'follow'),
+                               (f'race_second{delay}', second, 'none')):
+            peaks, noise, cells, passes = search(a, bits_a, snaps_codes[bpsk_snapshot], lanes)
+            acq_step(name, a, bpsk_snapshot, 'OK',
+                     record_words(peaks, noise, cells, passes, a.tag), event=event, delay=delay)
+
+    # An ABORT while a new capture overwrites a valid snapshot: the snapshot is lost, the
+    # result of the search before stays
+    acq = Acq(tag=0x620, slot=0, length=1023, spc_in=8, tcoh=1, nnc=2, bins=1,
+              window=1, wstart=650, wlen=100)
+    peaks, noise, cells, passes = search(acq, bits_a, snaps_codes[bpsk_snapshot], lanes)
+    acq_step('before_overwrite', acq, bpsk_snapshot, 'OK',
+             record_words(peaks, noise, cells, passes, acq.tag))
+    kept = (acq, peaks)
+    overwrite = Acq(tag=0x621, length=1023, nnc=2, bins=1)
+    acq_step('overwrite', overwrite, bpsk_snapshot, 'ABORTED', event='abort', delay=150)
+    expected.append('ack overwrite_abort 00')
+    expected.append('order overwrite_abort overwrite')
+    expected.append(f'words overwrite_abort 1 {-(-overwrite.derived(lanes)[4] // 16)}')
+    acq_step('reuse_after_overwrite', Acq(tag=0x622, reuse=1, length=1023, nnc=2, bins=1), -1,
+             'BAD_STATE')
+    lookup_step('look_after_overwrite', 0x620, *kept)
+
+    # A core reset in the passes of a search: no record, no result, no snapshot, and the next
+    # search runs normally
+    acq_step('reset_mid', Acq(tag=0x630, length=1023, nnc=2, bins=3, step=0x4000),
+             bpsk_snapshot, 'OK', event='reset', delay=20000)
+    expected.append('norec reset_mid')
+    lookup_step('look_after_reset', 0x620)
+    acq_step('reuse_after_reset', Acq(tag=0x631, reuse=1, length=1023, nnc=2, bins=1), -1,
+             'BAD_STATE')
+    acq = Acq(tag=0x632, slot=0, length=1023, spc_in=8, tcoh=1, nnc=2, bins=1,
+              window=1, wstart=600, wlen=200)
+    peaks, noise, cells, passes = search(acq, bits_a, snaps_codes[bpsk_snapshot], lanes)
+    acq_step('after_reset', acq, bpsk_snapshot, 'OK',
+             record_words(peaks, noise, cells, passes, acq.tag))
+    lookup_step('look_after_reset_search', acq.tag, acq, peaks)
 
     with open(f'{out}/codes.hex', 'w') as f:
         for addr in sorted(code_words):
@@ -487,18 +595,53 @@ def check(out):
         return 1
     got_acks = {}
     got_recs = {}
+    got_looks = {}
+    got_words = {}
+    ack_order = []
     for g in got:
         if g[0] == 'ack':
             got_acks.setdefault(g[1], []).append(g[2])
+            ack_order.append(g[1])
         elif g[0] == 'rec':
             got_recs.setdefault(g[1], []).append(g[2:])
+        elif g[0] == 'words':
+            got_words[g[1]] = int(g[2])
+        elif g[0] == 'look':
+            got_looks.setdefault((g[1], g[2]), []).append(g[3:])
+        elif g[0] != 'end':
+            print(f'FAIL: unparsed log line {" ".join(g)}')
+            return 1
     passed = failed = known = 0
+    post_note = 'post-pass fields differ, post-passes are not built'
     for e in exp:
         name = e[1]
+        kind = None
         if e[0] == 'ack':
             have = got_acks.get(name, [])
             ok = have == [e[2]]
             detail = f'ack {have} expected {e[2]}'
+        elif e[0] == 'order':
+            have = [n for n in ack_order if n in e[1:]]
+            ok = have == e[1:]
+            detail = f'acknowledgment order {have} expected {e[1:]}'
+        elif e[0] == 'words':
+            have = got_words.get(name)
+            ok = have is not None and int(e[2]) <= have < int(e[3])
+            detail = f'snapshot words written before the ABORT {have}, expected {e[2]} to {e[3]}'
+        elif e[0] == 'norec':
+            have = got_recs.get(name, [])
+            ok = not have
+            detail = f'record {have} expected none'
+        elif e[0] == 'look':
+            have = [[int(x, 16) for x in h] for h in got_looks.get((name, e[2]), [])]
+            want = [int(x, 16) for x in (e[3:11] if e[3] == '1' else e[3:4])]
+            main = [int(x, 16) for x in e[12:15]]
+            # A missing entry returns all fields 0, so only the found bit is compared
+            ok = len(have) == 1 and (have[0] == want or (want == [0] and have[0][:1] == [0]))
+            if not ok and len(have) == 1 and want[0] == 1 and have[0][:5] == want[:5] and \
+                    have[0][5:] == main:
+                kind = 'known'
+            detail = f'lookup peak {e[2]} {have} expected {want}'
         else:
             have = got_recs.get(name, [])
             ok = len(have) == 1
@@ -509,20 +652,30 @@ def check(out):
                     words[5] &= (1 << 34) - 1
                     ok = words[:6] == want and words[6] == 0
                     main = [w & ~POST_FIELDS[i] for i, w in enumerate(words[:6])]
-                    post_only = not ok and words[6] == 0 and main == [
-                        w & ~POST_FIELDS[i] for i, w in enumerate(want)]
+                    if not ok and words[6] == 0 and main == [
+                            w & ~POST_FIELDS[i] for i, w in enumerate(want)]:
+                        kind = 'known'
                 else:
                     ok = all(w == 0 for w in words[:4]) and words[6] == 6
-                    post_only = False
             detail = f'record {have} expected {e[2:]}'
         if ok:
             passed += 1
-        elif e[0] == 'rec' and post_only:
+        elif kind == 'known':
             known += 1
-            print(f'KNOWN {name}: post-pass fields differ, post-passes are not built; {detail}')
+            print(f'KNOWN {name}: {post_note}; {detail}')
         else:
             failed += 1
             print(f'FAIL {name}: {detail}')
+    expected_recs = {e[1] for e in exp if e[0] in ('rec', 'norec')}
+    for name in got_recs:
+        if name not in expected_recs:
+            failed += 1
+            print(f'FAIL {name}: unexpected record {got_recs[name]}')
+    expected_acks = {e[1] for e in exp if e[0] == 'ack'}
+    for name in got_acks:
+        if name not in expected_acks:
+            failed += 1
+            print(f'FAIL {name}: unexpected acknowledgment {got_acks[name]}')
     print(f'{passed} passed, {failed} failed, {known} known issues (post-pass fields)')
     return 1 if failed else 0
 

@@ -5,9 +5,11 @@ module tb_search #(
   import ppy_pkg::*;
   import ppy_search_pkg::*;
 
-  localparam int MAX_STEPS = 64;
+  localparam int MAX_STEPS = 256;
   localparam int MAX_SNAPS = 16;
   localparam int WATCHDOG = 4_000_000;
+  localparam int LOOKUP_OPCODE = 9;
+  localparam int ABORT_ID_BASE = 1000;
 
   logic core_clk = 1'b0;
   logic core_rst_n = 1'b1;
@@ -47,6 +49,9 @@ module tb_search #(
   logic code_sync_read_ready;
   logic code_sync_read_data_valid;
   logic [WORD_W-1:0] code_sync_read_data;
+  logic mgr_search_lookup_valid = 1'b0;
+  logic [ACQ_TAG_W-1:0] mgr_search_lookup_tag = '0;
+  logic [1:0] mgr_search_lookup_peak = '0;
   logic search_mgr_lookup_valid;
   logic search_mgr_lookup_found;
   acq_handoff_t search_mgr_lookup;
@@ -54,10 +59,7 @@ module tb_search #(
   ppy_search #(
       .NUM_LANES(NUM_LANES)
   ) u_dut (
-      .mgr_search_lookup_valid(1'b0),
-      .mgr_search_lookup_tag  ('0),
-      .mgr_search_lookup_peak ('0),
-      .host_search_threshold  (16'd4),
+      .host_search_threshold(16'd4),
       .*
   );
 
@@ -169,6 +171,7 @@ module tb_search #(
           step_delay[step_count]
       );
       if (fields == 15) begin
+        if (step_count == MAX_STEPS) $fatal(1, "more than %0d steps", MAX_STEPS);
         step_name[step_count]  = name;
         step_event[step_count] = event_name;
         step_count++;
@@ -177,32 +180,54 @@ module tb_search #(
     $fclose(file);
   endtask
 
-  // Ingress snapshot writer model
+  // Ingress snapshot writer model. An abort from the search or a core reset
+  // just stops the capture, as the snapshot writer does.
+  bit capture_stop = 1'b0;
+  int capture_words = 0;
+
+  always @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) capture_stop <= 1'b1;
+    else if (search_ingress_capture_abort) capture_stop <= 1'b1;
+    else if (search_ingress_capture_start) capture_stop <= 1'b0;
+  end
+
   initial begin
     forever begin
       int tag;
       @(posedge core_clk);
       if (search_ingress_capture_start) begin
-        tag = int'(u_dut.job_q.fields.tag);
-        repeat (20) @(posedge core_clk);
-        ingress_search_capture_started <= 1'b1;
-        ingress_search_capture_s0 <= 48'(1024 * (7 + tag));
-        @(posedge core_clk);
-        ingress_search_capture_started <= 1'b0;
+        tag = int'(u_dut.job.fields.tag);
+        capture_words = 0;
+        // The stop flag is read one clock late, so the start clock has cleared it
+        for (int clock = 0; clock < 20; clock++) begin
+          @(posedge core_clk);
+          if (capture_stop) break;
+        end
+        if (!capture_stop) begin
+          ingress_search_capture_started <= 1'b1;
+          ingress_search_capture_s0 <= 48'(1024 * (7 + tag));
+          @(posedge core_clk);
+          ingress_search_capture_started <= 1'b0;
+        end
         if (hold_of_tag.exists(tag) && hold_of_tag[tag]) begin
-          while (!search_ingress_capture_abort) @(posedge core_clk);
+          while (!capture_stop) @(posedge core_clk);
         end else begin
+          capture_words = 0;
           foreach (snap_words[snap_of_tag[tag]][w]) begin
+            if (capture_stop) break;
+            capture_words++;
             ingress_search_snap_valid <= 1'b1;
             ingress_search_snap_data  <= snap_words[snap_of_tag[tag]][w];
             @(posedge core_clk);
             ingress_search_snap_valid <= 1'b0;
             @(posedge core_clk);
           end
-          repeat (4) @(posedge core_clk);
-          ingress_search_capture_done <= 1'b1;
-          @(posedge core_clk);
-          ingress_search_capture_done <= 1'b0;
+          if (!capture_stop) begin
+            repeat (4) @(posedge core_clk);
+            ingress_search_capture_done <= 1'b1;
+            @(posedge core_clk);
+            ingress_search_capture_done <= 1'b0;
+          end
         end
       end
     end
@@ -227,13 +252,54 @@ module tb_search #(
     end
   end
 
+  // Handoff lookups of one tag, all four peaks
+  task automatic lookup(string name, int tag);
+    for (int peak = 0; peak < NUM_PEAKS; peak++) begin
+      @(negedge core_clk);
+      mgr_search_lookup_valid = 1'b1;
+      mgr_search_lookup_tag   = ACQ_TAG_W'(tag);
+      mgr_search_lookup_peak  = 2'(peak);
+      @(negedge core_clk);
+      mgr_search_lookup_valid = 1'b0;
+      if (!search_mgr_lookup_valid) $fdisplay(log_file, "look %s %0d none", name, peak);
+      else
+        $fdisplay(
+            log_file,
+            "look %s %0d %0d %x %x %x %x %x %x %x",
+            name,
+            peak,
+            search_mgr_lookup_found,
+            search_mgr_lookup.ref_time,
+            search_mgr_lookup.code_slot,
+            search_mgr_lookup.code_len,
+            search_mgr_lookup.desc_index,
+            search_mgr_lookup.chip,
+            search_mgr_lookup.frac,
+            search_mgr_lookup.doppler
+        );
+    end
+  endtask
+
+  task automatic send_abort(int step);
+    @(negedge core_clk);
+    host_search_cmd = '0;
+    host_search_cmd.opcode = OP_ABORT;
+    host_search_cmd.cmd_id = 16'(ABORT_ID_BASE + step);
+    name_of_cmd[ABORT_ID_BASE+step] = {step_name[step], "_abort"};
+    host_search_cmd_valid = 1'b1;
+    while (!search_host_cmd_ready) @(negedge core_clk);
+    $fdisplay(log_file, "words %s_abort %0d", step_name[step], capture_words);
+    @(negedge core_clk);
+    host_search_cmd_valid = 1'b0;
+  endtask
+
   task automatic wait_idle();
     int quiet;
     quiet = 0;
     while (quiet < 100) begin
       @(posedge core_clk);
-      if (u_dut.state_q == 0 && u_dut.queue_count_q == 0 && !search_host_ack_valid &&
-          !search_host_record_valid && !u_dut.check1_valid_q && !u_dut.check2_valid_q)
+      if (u_dut.sequencer_idle && u_dut.queue_count == 0 && !search_host_ack_valid &&
+          !search_host_record_valid && search_host_cmd_ready)
         quiet++;
       else quiet = 0;
     end
@@ -250,6 +316,10 @@ module tb_search #(
     for (int step = 0; step < step_count; step++) begin
       int tag;
       tag = int'(step_args[step][0][15:0]);
+      if (step_opcode[step] == LOOKUP_OPCODE) begin
+        lookup(step_name[step], tag);
+        continue;
+      end
       // Commands are driven and ready is sampled at the falling edge, where both are settled
       @(negedge core_clk);
       host_search_cmd.opcode = opcode_e'(step_opcode[step]);
@@ -275,6 +345,19 @@ module tb_search #(
       while (!search_host_cmd_ready) @(negedge core_clk);
       @(negedge core_clk);
       host_search_cmd_valid = 1'b0;
+      if (step_event[step] == "abort") begin
+        repeat (step_delay[step]) @(posedge core_clk);
+        send_abort(step);
+        holding = 1'b0;
+      end
+      // Asserted between edges, released at a clock edge
+      if (step_event[step] == "reset") begin
+        repeat (step_delay[step]) @(posedge core_clk);
+        @(negedge core_clk);
+        core_rst_n = 1'b0;
+        repeat (3) @(posedge core_clk);
+        core_rst_n <= 1'b1;
+      end
       if (step_event[step] == "gap") begin
         repeat (step_delay[step]) @(posedge core_clk);
         ingress_search_gap <= 1'b1;
@@ -282,7 +365,9 @@ module tb_search #(
         ingress_search_gap <= 1'b0;
       end
       if (step_opcode[step] == 2) holding = 1'b0;
-      if (!holding) wait_idle();
+      // The next command follows after a fixed delay instead of an idle unit
+      if (step_event[step] == "follow") repeat (step_delay[step]) @(posedge core_clk);
+      else if (!holding) wait_idle();
     end
     $fdisplay(log_file, "end");
     $fclose(log_file);
@@ -291,6 +376,7 @@ module tb_search #(
 
   initial begin
     repeat (WATCHDOG) @(posedge core_clk);
+    $fclose(log_file);
     $fatal(1, "watchdog: the test did not finish in %0d clocks", WATCHDOG);
   end
 

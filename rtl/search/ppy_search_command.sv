@@ -1,0 +1,289 @@
+// ACQ and ABORT intake for the search
+//
+// Commands pass a two-stage field check, one at a time. An accepted ACQ waits
+// in a queue of four until the sequencer takes it, and an ABORT drains the
+// queue with one ABORTED acknowledgment per entry. Every acknowledgment goes
+// through one FIFO, so the order the host sees is the order they were decided.
+module ppy_search_command
+  import ppy_pkg::*;
+  import ppy_search_pkg::*;
+#(
+    parameter int NUM_LANES = 512,
+    localparam int ACK_COUNT_W = $clog2(ACK_FIFO_DEPTH + 1),
+    localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic host_search_cmd_valid,
+    output logic search_host_cmd_ready,
+    input  cmd_t host_search_cmd,
+    output logic search_host_ack_valid,
+    input  logic host_search_ack_ready,
+    output ack_t search_host_ack,
+
+    // Sequencer side
+    output logic                        abort_now,
+    input  logic                        sequencer_idle,
+    output logic                        job_start,
+    output acq_job_t                    job_head,
+    input  logic                        sequencer_ack,
+    input  ack_status_e                 sequencer_ack_status,
+    input  logic        [ CMD_ID_W-1:0] job_cmd_id,
+    input  logic        [ACQ_TAG_W-1:0] job_tag,
+    output logic                        sequencer_ack_wait,
+
+    output logic [QUEUE_COUNT_W-1:0] queue_count,
+    output logic [  ACK_COUNT_W-1:0] ack_count
+);
+
+  localparam int MIN_COHERENT = NUM_LANES + 64;
+
+  typedef struct packed {
+    logic                          is_abort;
+    ack_status_e                   status;
+    acq_fields_t                   fields;
+    logic [DECIMATION_W-1:0]       decimation;
+    logic [COHERENT_SAMPLES_W-1:0] coherent_samples;
+    logic [31:0]                   snap_samples;
+    logic [PHASE_SAMPLES_W-1:0]    folded_phases;
+  } check_t;
+
+  logic check1_valid_q;
+  logic check2_valid_q;
+  check_t check1_q;
+  check_t check2_q;
+  logic [21:0] check1_tcoh_len_q;
+  acq_fields_t fields_in;
+  ack_status_e status1;
+  ack_status_e status2;
+  logic [SHIFT_W-1:0] power_shift2;
+
+  ack_t ack_fifo_q[ACK_FIFO_DEPTH];
+  logic [$clog2(ACK_FIFO_DEPTH)-1:0] ack_read_q;
+  logic [$clog2(ACK_FIFO_DEPTH)-1:0] ack_write_q;
+  logic [ACK_COUNT_W-1:0] ack_count_q;
+  logic ack_push;
+  ack_t ack_in;
+  logic ack_pop;
+  logic check_ack;
+  logic drain_ack;
+  logic sequencer_ack_taken;
+
+  acq_job_t queue_q[QUEUE_DEPTH];
+  logic [$clog2(QUEUE_DEPTH)-1:0] queue_read_q;
+  logic [$clog2(QUEUE_DEPTH)-1:0] queue_write_q;
+  logic [QUEUE_COUNT_W-1:0] queue_count_q;
+  logic queue_push;
+  logic queue_pop;
+  acq_job_t job_in;
+  logic abort_drain_q;
+
+  // Field decode
+  always_comb begin
+    fields_in = '0;
+    fields_in.cmd_id = host_search_cmd.cmd_id;
+    fields_in.tag = host_search_cmd.args[0][15:0];
+    fields_in.desc = host_search_cmd.desc;
+    fields_in.desc_index = host_search_cmd.args[0][18:16];
+    fields_in.code_slot = host_search_cmd.args[0][27:20];
+    fields_in.spc_log = host_search_cmd.args[0][29:28];
+    fields_in.fold_log = host_search_cmd.args[0][31:30];
+    fields_in.code_len = host_search_cmd.args[1][13:0];
+    fields_in.nnc = host_search_cmd.args[1][23:16];
+    fields_in.tcoh = host_search_cmd.args[1][31:24];
+    fields_in.first_doppler = host_search_cmd.args[2];
+    fields_in.step_doppler = host_search_cmd.args[3];
+    fields_in.bin_count = host_search_cmd.args[4][7:0];
+    fields_in.sideband = host_search_cmd.args[4][8];
+    fields_in.reuse = host_search_cmd.args[4][9];
+    fields_in.window = host_search_cmd.args[4][10];
+    fields_in.window_start = host_search_cmd.args[5][13:0];
+    fields_in.window_length = host_search_cmd.args[5][29:16];
+  end
+
+  // First stage, the checks that need no product
+  always_comb begin
+    logic [SPC_IN_W-1:0] spc_in;
+    logic [2:0] spc_mask;
+    logic [2:0] fold_mask;
+    logic [19:0] code_end;
+    spc_in = fields_in.desc.samples_per_chip;
+    spc_mask = 3'((1 << fields_in.spc_log) - 1);
+    fold_mask = 3'((1 << fields_in.fold_log) - 1);
+    code_end = {fields_in.code_slot, 11'b0} + 20'(fields_in.code_len);
+    if (spc_in == '0 || fields_in.spc_log == 2'd3 || (spc_in[2:0] & spc_mask) != '0)
+      status1 = ACK_BAD_DESCRIPTOR;
+    else if (fields_in.code_len == '0 || code_end > 20'd524288) status1 = ACK_BAD_CODE;
+    else if (fields_in.fold_log == 2'd3 || (fields_in.code_len[2:0] & fold_mask) != '0 ||
+             fields_in.bin_count == '0 || fields_in.nnc == '0 ||
+             (fields_in.sideband && fields_in.spc_log != 2'd2) ||
+             (fields_in.window && (fields_in.window_start >= fields_in.code_len ||
+              fields_in.window_length == '0 ||
+              (16'(fields_in.window_length) << fields_in.fold_log) > 16'(fields_in.code_len))))
+      status1 = ACK_BAD_SEARCH;
+    else if (fields_in.tcoh == '0) status1 = ACK_BAD_TCOH;
+    else status1 = ACK_OK;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check1_valid_q <= 1'b0;
+      check2_valid_q <= 1'b0;
+    end else begin
+      check1_valid_q <= host_search_cmd_valid && search_host_cmd_ready;
+      check2_valid_q <= check1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    check1_q.is_abort <= host_search_cmd.opcode == OP_ABORT;
+    check1_q.status <= (host_search_cmd.opcode == OP_ACQ) ? status1 :
+        (host_search_cmd.opcode == OP_ABORT) ? ACK_OK : ACK_BAD_OPCODE;
+    check1_q.fields <= fields_in;
+    check1_q.decimation <= DECIMATION_W'(fields_in.desc.samples_per_chip >> fields_in.spc_log);
+    check1_tcoh_len_q <= 22'(fields_in.tcoh) * 22'(fields_in.code_len);
+    check1_q.folded_phases <= PHASE_SAMPLES_W'((18'(fields_in.code_len) << fields_in.spc_log)
+        >> fields_in.fold_log);
+    check1_q.coherent_samples <= '0;
+    check1_q.snap_samples <= '0;
+
+    check2_q <= check1_q;
+    check2_q.coherent_samples <= COHERENT_SAMPLES_W'(check1_tcoh_len_q) << check1_q.fields.spc_log;
+    check2_q.snap_samples <= 32'(24'(check1_tcoh_len_q) << check1_q.fields.spc_log) *
+        32'(check1_q.fields.nnc);
+  end
+
+  // Second stage, coherent interval and snapshot size, then the queue
+  always_comb begin
+    if (check2_q.status != ACK_OK || check2_q.is_abort) status2 = check2_q.status;
+    else if (check2_q.coherent_samples < COHERENT_SAMPLES_W'(MIN_COHERENT)) status2 = ACK_BAD_TCOH;
+    else if (check2_q.snap_samples > 32'(MAX_SNAP_SAMPLES)) status2 = ACK_BAD_SEARCH;
+    else if (queue_count_q == QUEUE_COUNT_W'(QUEUE_DEPTH)) status2 = ACK_BUSY;
+    else status2 = ACK_OK;
+  end
+
+  // Power shift from the bit length of T
+  always_comb begin
+    int length;
+    length = 0;
+    for (int bit_index = 0; bit_index < COHERENT_SAMPLES_W; bit_index++) begin
+      if (check2_q.coherent_samples[bit_index]) length = bit_index + 1;
+    end
+    power_shift2 = (length / 2 >= 1) ? SHIFT_W'(length / 2 - 1) : '0;
+  end
+
+  always_comb begin
+    job_in = '0;
+    job_in.fields = check2_q.fields;
+    job_in.decimation = check2_q.decimation;
+    job_in.coherent_samples = check2_q.coherent_samples;
+    job_in.snap_samples = SNAP_SAMPLES_W'(check2_q.snap_samples);
+    job_in.folded_phases = check2_q.folded_phases;
+    job_in.first_phase = check2_q.fields.window ?
+        PHASE_SAMPLES_W'(check2_q.fields.window_start) << check2_q.fields.spc_log : '0;
+    job_in.searched_phases = check2_q.fields.window ?
+        PHASE_SAMPLES_W'(check2_q.fields.window_length) << check2_q.fields.spc_log :
+        check2_q.folded_phases;
+    job_in.power_shift = power_shift2;
+  end
+
+  assign abort_now = check2_valid_q && check2_q.is_abort;
+  assign queue_push = check2_valid_q && !check2_q.is_abort && status2 == ACK_OK;
+
+  // One command in the check pipeline at a time, and room for the most
+  // acknowledgments one command can cause (an ABORT with a full queue).
+  assign search_host_cmd_ready = !check1_valid_q && !check2_valid_q && !abort_drain_q &&
+      ack_count_q <= ACK_COUNT_W'(1);
+
+  // Acknowledgments
+  function automatic ack_t make_ack(logic [CMD_ID_W-1:0] cmd_id, opcode_e opcode,
+                                    ack_status_e status, logic [15:0] detail);
+    ack_t ack;
+    ack = '0;
+    ack.cmd_id = cmd_id;
+    ack.opcode = opcode;
+    ack.status = status;
+    ack.detail = detail;
+    return ack;
+  endfunction
+
+  // The check result goes first, then the queue drain, then the sequencer.
+  // The sequencer holds its acknowledgment until it is taken.
+  assign check_ack = check2_valid_q && (status2 != ACK_OK || check2_q.is_abort);
+  assign drain_ack = abort_drain_q && queue_count_q != '0;
+  assign sequencer_ack_taken = sequencer_ack && !check_ack && !drain_ack &&
+      ack_count_q != ACK_COUNT_W'(ACK_FIFO_DEPTH);
+  assign sequencer_ack_wait = sequencer_ack && !sequencer_ack_taken;
+
+  always_comb begin
+    ack_push = 1'b0;
+    ack_in   = '0;
+    if (check_ack) begin
+      ack_push = 1'b1;
+      ack_in = make_ack(
+        check2_q.fields.cmd_id,
+        check2_q.is_abort ? OP_ABORT : OP_ACQ,
+        status2,
+        check2_q.is_abort ? 16'h0 : check2_q.fields.tag
+      );
+      if (check2_q.status == ACK_BAD_OPCODE) ack_in.opcode = OP_NOP;
+    end else if (drain_ack) begin
+      ack_push = 1'b1;
+      ack_in = make_ack(queue_q[queue_read_q].fields.cmd_id, OP_ACQ, ACK_ABORTED,
+                        queue_q[queue_read_q].fields.tag);
+    end else if (sequencer_ack_taken) begin
+      ack_push = 1'b1;
+      ack_in   = make_ack(job_cmd_id, OP_ACQ, sequencer_ack_status, job_tag);
+    end
+  end
+
+  assign ack_pop = search_host_ack_valid && host_search_ack_ready;
+  assign search_host_ack_valid = ack_count_q != '0;
+  assign search_host_ack = ack_fifo_q[ack_read_q];
+  assign ack_count = ack_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_read_q  <= '0;
+      ack_write_q <= '0;
+      ack_count_q <= '0;
+    end else begin
+      if (ack_push) ack_write_q <= ack_write_q + 1'b1;
+      if (ack_pop) ack_read_q <= ack_read_q + 1'b1;
+      ack_count_q <= ack_count_q + ACK_COUNT_W'(ack_push) - ACK_COUNT_W'(ack_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ack_push) ack_fifo_q[ack_write_q] <= ack_in;
+  end
+
+  // Queue
+  assign job_start = sequencer_idle && queue_count_q != '0 && !abort_drain_q;
+  assign queue_pop = (drain_ack && !check2_valid_q) || job_start;
+  assign job_head = queue_q[queue_read_q];
+  assign queue_count = queue_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_read_q  <= '0;
+      queue_write_q <= '0;
+      queue_count_q <= '0;
+      abort_drain_q <= 1'b0;
+    end else begin
+      if (queue_push) queue_write_q <= queue_write_q + 1'b1;
+      if (queue_pop) queue_read_q <= queue_read_q + 1'b1;
+      queue_count_q <= queue_count_q + QUEUE_COUNT_W'(queue_push) - QUEUE_COUNT_W'(queue_pop);
+      if (abort_now) abort_drain_q <= 1'b1;
+      else if (abort_drain_q && (queue_count_q == '0 ||
+               (queue_count_q == QUEUE_COUNT_W'(1) && queue_pop)))
+        abort_drain_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_push) queue_q[queue_write_q] <= job_in;
+  end
+
+endmodule
