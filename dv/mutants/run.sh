@@ -12,21 +12,7 @@ run_row() {
   mkdir -p "$copy"
   cp -r rtl "$copy/rtl"
   # The drawn line may have moved since the draw; a line whose text is gone or no longer unique breaks the row
-  if ! OLD="$old" NEW="$new" LINE="$line" python3 - "$copy/$file" <<'PY'
-import os, sys
-path = sys.argv[1]
-lines = open(path).read().split("\n")
-old = os.environ["OLD"]
-index = int(os.environ["LINE"]) - 1
-if not (0 <= index < len(lines) and lines[index] == old):
-    matches = [n for n, text in enumerate(lines) if text == old]
-    if len(matches) != 1:
-        sys.exit(1)
-    index = matches[0]
-lines[index] = os.environ["NEW"]
-open(path, "w").write("\n".join(lines))
-PY
-  then
+  if ! OLD="$old" NEW="$new" python3 dv/mutants/apply.py "$copy/$file" "$line"; then
     echo "$id BROKEN: $file no longer holds the drawn line once"
     return
   fi
