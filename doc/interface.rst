@@ -437,9 +437,10 @@ ACQ (0x01), ABORT (0x02) and SYNC (0x04)
      - as common
      - follow-on tcoh and bandwidths
 
-The search and secondary sync units are specified in their own sections of
-the architecture and are not part of this release of the block. Until they
-are, ACQ, ABORT and SYNC are acknowledged with ``UNSUPPORTED`` and change no
+The search and the secondary sync are specified in the Search and Secondary
+sync sections. Both units are built and tested on their own, but this
+release of the block does not yet connect them at the top level. Until it
+does, ACQ, ABORT and SYNC are acknowledged with ``UNSUPPORTED`` and change no
 state, and TRK with from_acq is rejected with ``TAG_NOT_FOUND`` because the
 result table is empty.
 
@@ -721,6 +722,544 @@ to 4\ *j* with I sign, I magnitude, Q sign, Q magnitude from bit 4\ *j* + 1,
 4\ *j*, 4\ *j* + 3, 4\ *j* + 2. The last word of a capture is filled with
 zero codes. A front-end reset or a sample gap during a capture ends it with
 an abort.
+
+Search
+------
+
+The search finds a signal in a snapshot of 2-bit samples by testing every
+code phase at every Doppler bin. It captures the snapshot once, then replays
+it at one sample per core clock, one pass per Doppler bin and group of code
+phases. Each of the ``NUM_LANES`` lanes correlates the replayed samples with
+the replica at its own code phase. A short post-pass phase then resolves the
+fold ambiguity and refines the Doppler of each peak found. This section
+defines every value the search reports, exactly enough for a bit-exact
+model.
+
+Commands
+~~~~~~~~
+
+ACQ fields are listed in the ACQ table of the Commands section. In this
+section *s* is spc (1, 2 or 4), *L* is fold (1, 2 or 4), len is the code
+length, *n*\ :sub:`inp` the descriptor's input samples per chip and
+``NL`` is ``NUM_LANES``. The derived values are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Definition
+   * - decimation *D*
+     - *n*\ :sub:`inp` / *s*
+   * - coherent samples *T*
+     - tcoh × len × *s*
+   * - snapshot samples *N*
+     - *T* × nnc
+   * - folded phases *P*\ :sub:`f`
+     - len × *s* / *L*
+   * - first phase *p*\ :sub:`0`, phases searched *N*\ :sub:`p`
+     - window start × *s* and window length × *s* with the window enabled, else 0 and *P*\ :sub:`f`
+   * - lanes per pass *W*\ :sub:`p`
+     - ``NL`` / 2 in sideband mode, else ``NL``
+   * - groups per bin *G*\ :sub:`b`
+     - ceil(*N*\ :sub:`p` / *W*\ :sub:`p`)
+
+The search checks an ACQ when it arrives, in this order, and the first check
+that fails gives the acknowledgment status. A rejected ACQ changes no state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Status
+   * - *n*\ :sub:`inp` is not 0 and is a multiple of *s*
+     - ``BAD_DESCRIPTOR``
+   * - len is 1 to 16,383 and slot × 2,048 + len is at most 524,288
+     - ``BAD_CODE``
+   * - spc and fold codes are not 3, *L* divides len, bins and nnc are not 0, sideband mode has *s* = 4, an enabled window has a start below len and a length of 1 to len / *L*
+     - ``BAD_SEARCH``
+   * - tcoh is not 0 and *T* is at least ``NL`` + 64
+     - ``BAD_TCOH``
+   * - *N* is at most 262,144
+     - ``BAD_SEARCH``
+   * - the queue has a free entry
+     - ``BUSY``
+
+An accepted ACQ waits in a queue of four and is not acknowledged yet. The
+search acknowledges it when its outcome is known, so every ACQ gets exactly
+one acknowledgment:
+
+* ``OK`` when its capture ends normally, or when it starts with reuse set and the snapshot is valid with the same *D* and *N*.
+* ``BAD_STATE`` when it starts with reuse set and the snapshot does not match.
+* ``CAPTURE_ERROR`` when the snapshot writer aborts its capture (front-end reset or sample gap).
+* ``ABORTED`` when an ABORT arrives while it is queued or capturing.
+
+The acknowledgment of an ACQ carries its tag in the detail field. An ACQ
+acknowledged ``OK`` always produces exactly one REC_ACQ record. ABORT is
+never queued and is acknowledged ``OK``. In its own clock it stops the
+running capture or passes. Its acknowledgments come in this order: the ABORT
+itself, the queued ACQs in queue order, then an ACQ that was starting or
+capturing, each of these ``ABORTED``. A search stopped by ABORT after its ``OK``
+writes its REC_ACQ with the truncated flag and no valid peak.
+
+Capture and the snapshot
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Unless the ACQ reuses the snapshot, the search requests a capture of *N*
+samples with decimation *D*, the descriptor's IF word and the host snapshot
+threshold. The snapshot is invalid from the request until the capture ends
+normally. Snapshot word *w* holds samples 16\ *w* to 16\ *w* + 15 in the
+layout of the Snapshot writer section, and the level of a code is
+(1 - 2 × sign)(1 + 2 × magnitude), so I and Q take the values -3, -1, 1, 3.
+
+A sample gap reported by the ingress (``ingress_search_gap``) makes the
+snapshot and every result in the result table invalid. A search that is
+in its passes ends at once and writes its REC_ACQ with the truncated and gap
+flags and no valid peak, because its time base would miss the lost samples.
+
+Carrier wipe
+~~~~~~~~~~~~
+
+Doppler words are signed carrier cycles per input sample × 2\ :sup:`32`. Bin
+*b* (0 to bins - 1) has the Doppler word dop\ :sub:`b` = first + *b* × step
+and the carrier word per snapshot sample
+
+  *F*\ :sub:`b` = *D* × dop\ :sub:`b` (mod 2\ :sup:`32`)
+
+Every pass runs a 32-bit phase per lane segment that starts at 0 with
+snapshot sample 0 and adds the segment's carrier word once per sample. With
+*i* = phase[31:27] and the cos/sin table of the Per-sample arithmetic section,
+sample *k* of levels *I*, *Q* is wiped to
+
+  wI = *I* · cos[*i*] + *Q* · sin[*i*], wQ = *Q* · cos[*i*] - *I* · sin[*i*]
+
+so \|wI\| and \|wQ\| are at most 66.
+
+Replica
+~~~~~~~
+
+The replica is a sequence *r*\ [*j*] over the replica index *j*. A replica
+stream has a start phase Φ\ :sub:`0` (chip and 32-bit fraction) and a rate
+*R* in chips per snapshot sample × 2\ :sup:`32`:
+
+  *R* = 2\ :sup:`32` / *s* + *D* × ((dop × ratio) >>> 32)
+
+with dop signed, the descriptor ratio unsigned and an arithmetic shift. The
+phase Φ\ :sub:`j` = Φ\ :sub:`0` + *j* × *R* is kept as a chip index below len
+and a 32-bit fraction, so the chip wraps to 0 at len. Its sub-stream *m*
+(0 to *L* - 1) uses the chip (chip(Φ\ :sub:`j`) + *m* × len / *L*) mod len.
+With code bits *c* (chip value 1 - 2\ *c*), the replica value is
+
+  *r*\ [*j*] = σ\ :sub:`j` × Σ\ :sub:`m` (1 - 2 × code[chip\ :sub:`m`])
+
+which lies in [-*L*, *L*]. The subcarrier sign σ\ :sub:`j` is -1 when the
+descriptor is BOC(1,1) or TMBOC, the pass is not a sideband pass and fraction
+bit 31 of Φ\ :sub:`j` is set, and +1 otherwise. TMBOC is searched with the
+BOC(1,1) replica.
+
+Lane *l* correlates snapshot sample *k* with *r*\ [*k* + *l*] of its stream,
+so lane *l* tests the code phase Φ\ :sub:`l` at sample 0.
+
+Main passes
+~~~~~~~~~~~
+
+The main passes run bin by bin, and within a bin group *g* = 0 to
+*G*\ :sub:`b` - 1. The first group of every bin starts its stream at chip
+*p*\ :sub:`0` / *s* with fraction 0 and rate *R*\ :sub:`b` (the rate of
+dop\ :sub:`b`). Group *g* + 1 continues the stream of group *g*, so its lane
+*l* has replica index *g* × *W*\ :sub:`p` + *l*.
+
+Lane *l* of group *g* holds the folded phase
+(*p*\ :sub:`0` + *g* × *W*\ :sub:`p` + *l*) mod *P*\ :sub:`f` and is a cell
+when *g* × *W*\ :sub:`p` + *l* < *N*\ :sub:`p`.
+
+In sideband mode the lanes split into halves. Lanes *l* and *l* + ``NL`` / 2
+test the same phase with the same replica (σ = +1), the lower half wiped at
+*F*\ :sub:`b` + *F*\ :sub:`sc` and the upper half at *F*\ :sub:`b` -
+*F*\ :sub:`sc`, where *F*\ :sub:`sc` = *D* × subcarrier word.
+
+Lane sums and power
+~~~~~~~~~~~~~~~~~~~
+
+Each lane adds *r* × wI and *r* × wQ to 28-bit coherent sums *C*\ :sub:`I`,
+*C*\ :sub:`Q`, which cannot overflow. After every *T* samples of a pass the
+sums are captured and restarted. With *c* the bit length of *T* and
+*K* = max(0, floor(*c* / 2) - 1), the power of a captured interval is
+
+  *a* = sat16(*C*\ :sub:`I` >>> *K*), *b* = sat16(*C*\ :sub:`Q` >>> *K*)
+
+  *P* = (*a*\ :sup:`2` + *b*\ :sup:`2`) >> 7
+
+where sat16 limits to -32,768 to 32,767 and >>> is an arithmetic shift. The
+noncoherent sum *S* of a lane is the sum of *P* over the nnc intervals of the
+pass, limited to 2\ :sup:`32` - 1. The cell value is *S*, or in sideband mode
+the sum of the two halves' *S*, limited to 2\ :sup:`32` - 1.
+
+Peak list
+~~~~~~~~~
+
+Cells are scanned in lane order, bin by bin and group by group. A cell is a
+local maximum when its value is greater than the value of the cell before it
+and at least the value of the cell after it, where a missing neighbour (first
+or last cell of a pass) always passes. Every cell value of a main pass adds
+to the noise sum (40 bits, limited) and counts one cell.
+
+The list holds up to four peaks in slots 0 to 3. A held peak is near a
+candidate when their bins differ by at most 1 and their folded phases differ
+by at most *s*, counted cyclically modulo *P*\ :sub:`f`. Each local maximum
+is handled in order:
+
+1. When a held peak is near, the candidate replaces the lowest-numbered near
+   peak if its value is greater, and is dropped otherwise.
+2. Otherwise it fills the lowest empty slot.
+3. Otherwise it replaces the peak of the smallest value (the highest slot
+   among equal values) if its value is greater, and is dropped otherwise.
+
+After the last main pass the peaks are sorted by value, largest first, with
+the lower slot first among equal values. Peak *i* below means the *i*-th peak
+in this order. Each peak keeps its bin, folded phase, value and the phase
+Φ of its lane.
+
+Post-passes
+~~~~~~~~~~~
+
+Every valid peak gets a resolved phase and a refined Doppler. The post-passes
+use the descriptor's replica (σ as for a main pass) and never sideband wipe.
+
+Unfolding, fold *L* > 1. One pass per valid peak, in peak order, at its bin
+(carrier *F*\ :sub:`b`, rate *R*\ :sub:`b`). The lanes form *L* chains of
+*E* = ``NL`` / *L* lanes. Chain *m* has an unfolded stream (sub-stream 0
+only) whose start phase is Φ + *m* × len / *L* chips - (*E* / 2) × *R*
+(mod len), and lane *e* of the chain holds the resolved phase
+(folded phase + *m* × *P*\ :sub:`f` - *E* / 2 + *e*) mod (len × *s*). The
+lane of largest *S* over the pass (the lowest lane among equal values) gives
+the resolved phase and its lane phase Φ\ :sub:`r`. With *L* = 1 the resolved
+phase is the folded phase and Φ\ :sub:`r` = Φ.
+
+Refinement. One pass for all valid peaks. The lanes form 16 groups of
+*E* = ``NL`` / 16. Group 4\ *i* + *q* serves peak *i* at the offset
+*o*\ :sub:`q` = -3, -1, 1, 3 for *q* = 0 to 3. Its stream starts at
+Φ\ :sub:`r` - (*E* / 2) × *R*\ :sub:`b` (mod len) with rate *R*\ :sub:`b` of
+the peak's bin, and its carrier word is
+*F*\ :sub:`b` + *D* × ((*o*\ :sub:`q` × step) >>> 3). For each peak the
+group with the largest *S* over its lanes wins (the lower *q* among equal
+values), and its *o* is the refinement offset. The refined Doppler word is
+dop\ :sub:`b` + ((*o* × step) >>> 3), which leaves at most an eighth of a
+step of error.
+
+Passes and cycles
+~~~~~~~~~~~~~~~~~
+
+There are bins × *G*\ :sub:`b` main passes, and with *V* valid peaks there
+are *V* unfolding passes when *L* > 1 and one refinement pass when *V* > 0.
+Every pass takes *N* clocks and passes run back to back, so with the
+capture excluded the search takes
+
+  cycles = *N* × (bins × *G*\ :sub:`b` + post-passes) + *t*
+
+where *t* is a fixed tail for the last power and scan. The cycle count in the
+record counts core clocks from the start of the first pass to the record.
+
+Record
+~~~~~~
+
+A finished search writes one REC_ACQ record. Its header sample time is S0,
+channel and generation are 0, flag 1 (truncated) is set when the search was
+stopped early and flag 2 (gap) when a sample gap stopped it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 2 + *i*
+     - 15:0
+     - peak *i* resolved phase, snapshot samples
+   * - 2 + *i*
+     - 31:16
+     - peak *i* folded phase, snapshot samples
+   * - 2 + *i*
+     - 39:32
+     - peak *i* bin
+   * - 2 + *i*
+     - 43:40
+     - peak *i* refinement offset *o*, signed eighths of a step (0 when not valid)
+   * - 2 + *i*
+     - 44
+     - peak *i* valid
+   * - 2 + *i*
+     - 63:48
+     - peak *i* value as mantissa 10:0 and exponent 15:11, value ≈ mantissa × 2\ :sup:`exponent`
+   * - 6
+     - 39:0
+     - noise sum
+   * - 6
+     - 63:40
+     - cell count
+   * - 7
+     - 15:0
+     - ACQ tag
+   * - 7
+     - 33:16
+     - pass count, main and post-passes
+   * - 7
+     - 63:34
+     - cycle count >> 6
+
+The value field takes *e* = max(0, bit length of *S* - 11) and the mantissa
+*S* >> *e*, so it keeps 11 significant bits of a 32-bit value.
+
+Result table and handoff
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A REC_ACQ without the truncated flag enters a table of the last four
+results, replacing the oldest, and is found there by tag (the newest entry
+wins a duplicate tag). A core reset, a sample gap and an ABORT after the
+acknowledgment leave no result. For peak *i* of an entry the channel manager
+reads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - reference sample time
+     - S0
+   * - code slot, len, descriptor
+     - as in the ACQ
+   * - code phase at S0, chip and 32-bit fraction
+     - Φ\ :sub:`r` - ((*R*\ :sub:`in` × (*D* - 1)) >> 1) (mod len), with *R*\ :sub:`in` = chip rate word + ((dop × ratio) >>> 32) at the refined dop
+   * - Doppler word
+     - the refined Doppler word
+
+The correction moves the phase from the centre of the first snapshot
+sample, which sums input samples S0 to S0 + *D* - 1, to S0. A lookup of a
+missing tag or an invalid peak returns not found.
+
+Secondary sync
+--------------
+
+The sync unit finds the phase and polarity of a pilot's secondary code once
+the channel tracks the primary code. For each job it folds the prompt I of
+K × Ns consecutive code periods into Ns per-bit sums, correlates those sums
+against the local secondary code at every delay, and reports the delay with
+the largest magnitude. This section defines that arithmetic bit-exactly.
+Everything is integer. ``a >>> k`` is an arithmetic shift right (the floor of
+a / 2\ :sup:`k`) and ``clamp(v, lo, hi)`` is saturation.
+
+Jobs
+~~~~
+
+The channel manager sends one job per SYNC. A job names the channel *c*,
+the channel's task number *t*, the secondary slot, the length Ns (2 to
+1,800) and K (1 to 7). A job with ``cancel`` set ends the channel's job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - start, channel has no job
+     - the job starts with the channel's next prompt of task *t*
+   * - start, channel has a job
+     - the old job ends without a result and the new one starts
+   * - cancel, channel has a job
+     - the job and its pool regions are freed in the clock after the cancel, and no result follows
+   * - cancel, channel has no job
+     - no effect
+   * - start with Ns above 128 while ``sync_mgr_long_busy`` is high for another channel
+     - the manager must not send it, and the unit drops it and the checker reports it
+
+A job is accepted in the clock where ``mgr_sync_job_valid`` and
+``sync_mgr_job_ready`` are both high. The job counts prompts that reach the
+port in the same clock or later, so a prompt that arrives together with the
+job is the job's first. ``sync_mgr_job_ready`` is low during reset and in the
+first clock after it, and high otherwise.
+
+A job with Ns up to 128 uses pool region *c*. A longer job uses the 16 spare
+regions, and ``sync_mgr_long_busy`` is high from the clock after such a job
+is accepted until the clock after its result is formed or it is cancelled.
+The manager rejects a second long SYNC as ``BUSY`` while it is high.
+
+Prompt scaling
+~~~~~~~~~~~~~~
+
+Each prompt of the job's channel and task is scaled to 16 bits with a fixed
+shift and saturation::
+
+  p = clamp(prompt_i >>> 8, -32768, 32767)
+
+The shift is the same for every job. We chose it from the correlator's prompt
+range at one code period. With 4-bit samples at a noise level of about 4
+levels RMS and the ±16 carrier table, the prompt noise of a 1 ms period
+(40,920 samples) is 16 × 4 × √40,920 ≈ 12,900, which is about 50 after the
+shift. With 2-bit samples at about 2 levels RMS it is about 25. A strong
+signal of 50 dB-Hz over a 10 ms L1C period gives a prompt of about
+1.4 × 10\ :sup:`6`, which is about 5,400 after the shift, so it stays far
+from saturation. Only a prompt above 2\ :sup:`23` in magnitude saturates,
+which no real GNSS signal reaches within one code period of up to 25 ms.
+
+The shift rounds down. The half-LSB bias per prompt is about 1 % of the
+noise and does not change which delay wins in practice.
+
+Accumulation
+~~~~~~~~~~~~
+
+The first prompt of the job is epoch count 0. The prompt with epoch count
+*n* (0 to K × Ns - 1) goes into entry *j* = *n* mod Ns, with *j* counting up
+and returning to 0 at Ns. Entries are s19::
+
+  A[j] = p(n)              for n < Ns
+  A[j] = A[j] + p(n)       for n ≥ Ns
+
+so no clearing pass is needed and K ≤ 7 scaled prompts always fit
+(7 × 32,768 < 2\ :sup:`18`). The job's last prompt is count K × Ns - 1.
+Prompts of other channels, of channels without a job and of other tasks are
+ignored, and a job whose channel changes task waits until it is cancelled.
+
+Entry *j* of a job is pool word *c* × 128 + *j* for Ns up to 128 and
+``NUM_CHANNELS`` × 128 + *j* for longer codes. The pool is one ppy_ram_1p of
+(``NUM_CHANNELS`` + 16) × 128 words of 19 bits. The unit holds up to
+``NUM_CHANNELS`` prompts in a FIFO in front of the pool and gives them
+priority over the correlation, so no prompt is lost at the specified rate of
+at most ``NUM_CHANNELS`` prompts per 10,240 clocks. A first-period prompt takes
+one pool clock and a later one two, with one free clock between them.
+
+Correlation
+~~~~~~~~~~~
+
+When every pool write of a job's prompts has landed the channel is queued
+for correlation. The engine serves queued channels one at a time. It looks at
+one channel a clock in round-robin order of channel number, so a queued job
+waits at most ``NUM_CHANNELS`` clocks once the engine is free. It computes, with s[i] = 1 - 2 × bit *i* of the
+secondary code,
+
+  R(δ) = Σ\ :sub:`j=0..Ns-1` A[j] · s[(j + δ) mod Ns]      for δ = 0 to Ns - 1
+
+as an exact s30 value (\|R\| ≤ 1,800 × 7 × 32,768 < 2\ :sup:`29`). Bit *i* of the
+code is bit *i* mod 64 of secondary word 2 × slot + *i* / 64, so a long code
+runs on through the following slots.
+
+The engine works in passes of 16 delays, δ = 16\ *m* to 16\ *m* + 15, with
+⌈Ns / 16⌉ passes. A pass reads the code bits one a clock into a 16-bit
+window (16 clocks) and then reads A[0] to A[Ns - 1], one entry and one code
+bit a clock, while 16 accumulators add or subtract the entry. The code bits
+form one continuous circular stream over the whole job. They are read from
+the code memory in 64-bit words, at most four ahead, and the responses must
+come back in request order. A job therefore
+needs ⌈Ns / 16⌉ × (Ns + 16) pool and code clocks, for example 205,208 for
+Ns = 1,800 and 72 for Ns = 20. Clocks that the accumulation takes from the
+pool, and clocks spent waiting for code words, add to this.
+
+Delays of the last pass at or above Ns are ignored.
+
+Peak pick
+~~~~~~~~~
+
+The engine visits the delays in increasing order and keeps the largest
+magnitude, its delay and sign, and the second-largest magnitude. With *m*
+the magnitude of the next delay δ:
+
+* if *m* > peak, then second = peak, peak = *m*, delay = δ and polarity = 1
+  when R(δ) < 0
+* otherwise, if *m* > second, then second = *m*
+
+Peak and second start at 0 and the delay and polarity at 0. A tie therefore
+keeps the lowest delay, and a tie for the largest magnitude makes the second
+peak equal to the peak. For example, with Ns = 20 and R(0) = 140,
+R(19) = -140 and every other \|R\| below 140, the result is delay 0, polarity 0,
+peak 140 and second 140.
+
+The delay means that the prompt of epoch count *n* carried secondary bit
+(*n* + delay) mod Ns, with the sign of the polarity. The first prompt of the
+job was therefore taken at secondary index = delay.
+
+Results
+~~~~~~~
+
+A finished job gives one ``sync_result_t`` to the channel manager and one
+SYNC record to the host, each with its own valid and ready. The engine may
+start the next job while they wait, and holds its next result until both are
+taken. A result that is already presented is not withdrawn by a later
+cancel, and the manager drops it by its task number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``channel``, ``task_id``
+     - the job's
+   * - ``delay``
+     - delay of the largest \|R\|, 0 to Ns - 1
+   * - ``polarity``
+     - 1 when R at that delay is negative
+   * - ``peak``
+     - largest \|R\|, u30 in 32 bits
+   * - ``second_peak``
+     - second-largest \|R\| over all other delays, u30 in 32 bits
+
+The SYNC record (type 0x08) carries the channel, generation 0 and flags 0.
+The sync unit does not know the channel's generation, and the manager matches
+results by task number. The sequence number is filled in by the host.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 1
+     - 47:0
+     - sample time of the epoch of the job's first prompt
+   * - 2
+     - 10:0
+     - delay
+   * - 2
+     - 16
+     - polarity
+   * - 2
+     - 31:24
+     - task number
+   * - 3
+     - 31:0
+     - peak
+   * - 4
+     - 31:0
+     - second peak
+
+Other payload bits are 0.
+
+Resets
+~~~~~~
+
+A core reset ends every job without a result, empties the prompt FIFO and the
+queue, and drops responses of code reads that were outstanding. The pool is
+not cleared, because every job writes each entry before it reads it.
+
+Acquisition rate
+~~~~~~~~~~~~~~~~
+
+The requirement compares the correct-acquisition rate of the unit with a
+NumPy double-precision model of the same method on identical noise. The
+stimulus is at the prompt level. The prompt of period *k* is
+
+  x(k) = a · d · s[(k + δ\ :sub:`0`) mod Ns] + w(k),   prompt_i = round(12,946 · x(k))
+
+with *w* unit-variance Gaussian noise from NumPy (seed fixed per point),
+d = ±1 and δ\ :sub:`0` drawn per trial, and a = √(2 · C/N0 · T) at
+T = 1 ms, which is the in-phase prompt SNR of an ideally tracked carrier. The
+factor 12,946 = 16 × 4 × √40,920 is the prompt noise of a 1 ms period of
+4-bit samples at 4 levels RMS, as above. Secondary codes are random, one per
+trial. A trial is correct when both the delay and the polarity are right. The
+model runs the same fold, correlation and tie rule on x in double precision.
+``make sync-rate`` runs every point of the requirement (15, 20 and 25 dB-Hz, K
+from 1 to 6, 1,000 trials each for Ns of 20, 25 and 100 and 100 trials for
+1,800) and fails when a point differs by more than 0.02.
+
+In the last run of ``make sync-rate`` all 72 points were within the limit.
+The largest difference was 0.005 (15 dB-Hz, K = 3, Ns = 25, model 0.435 and
+RTL 0.430), and the run took about 14 minutes on two cores.
 
 Resets
 ------
