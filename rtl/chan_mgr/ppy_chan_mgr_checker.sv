@@ -53,9 +53,11 @@ module ppy_chan_mgr_checker
   logic    [NUM_CHANNELS-1:0] read_mask;
   logic    [NUM_CHANNELS-1:0] held_mask;
   logic    [NUM_CHANNELS-1:0] held_busy_seen;
-  logic                       outstanding;
-  logic    [    CMD_ID_W-1:0] expected_id;
-  opcode_e                    expected_opcode;
+  logic    [             1:0] outstanding;
+  logic    [    CMD_ID_W-1:0] expected_id    [2];
+  opcode_e                    expected_opcode[2];
+  logic                       cmd_taken;
+  logic                       ack_taken;
 
   always_comb begin
     busy_mask = '0;
@@ -85,31 +87,39 @@ module ppy_chan_mgr_checker
     end
   end
 
-  // Command and acknowledgment pairing
+  // Command and acknowledgment pairing. A command can be taken while the
+  // previous acknowledgment still waits, so up to two are outstanding, and
+  // acknowledgments come in command order.
+  assign cmd_taken = cmd_valid && cmd_ready;
+  assign ack_taken = ack_valid && ack_ready;
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      outstanding <= 1'b0;
+      outstanding <= '0;
     end else begin
-      if (cmd_valid && cmd_ready) begin
-        outstanding <= 1'b1;
-        expected_id <= cmd.cmd_id;
-        expected_opcode <= cmd.opcode;
-      end else if (ack_valid && ack_ready) begin
-        outstanding <= 1'b0;
+      if (ack_taken) begin
+        expected_id[0] <= expected_id[1];
+        expected_opcode[0] <= expected_opcode[1];
       end
+      if (cmd_taken) begin
+        expected_id[1'(outstanding-2'(ack_taken))] <= cmd.cmd_id;
+        expected_opcode[1'(outstanding-2'(ack_taken))] <= cmd.opcode;
+      end
+      outstanding <= outstanding + 2'(cmd_taken) - 2'(ack_taken);
     end
   end
 
   command_while_outstanding :
-  assert property (cmd_valid && cmd_ready |-> !outstanding)
-  else $error("command accepted before the previous one was acknowledged");
+  assert property (cmd_taken |-> (outstanding < 2'd2) || ack_taken)
+  else $error("third command accepted before the first was acknowledged");
 
   ack_without_command :
-  assert property (ack_valid |-> outstanding)
+  assert property (ack_valid |-> outstanding != '0)
   else $error("acknowledgment with no command outstanding");
 
   ack_matches_command :
-  assert property (ack_valid |-> (ack.cmd_id == expected_id) && (ack.opcode == expected_opcode))
+  assert property (ack_valid |-> (ack.cmd_id == expected_id[0])
+                                 && (ack.opcode == expected_opcode[0]))
   else $error("acknowledgment does not match its command");
 
   ack_held :
@@ -190,10 +200,10 @@ bind ppy_chan_mgr ppy_chan_mgr_checker #(
     .guarded_write_mask(guarded_write_mask),
     .block_now         (block_now),
     .read_this_block   (read_this_block),
-    .shadow_pending    (shadow_pending_q),
-    .shadow_version    (shadow_version_q),
-    .init_pending      (init_pending_q),
-    .init_block        (init_block_q),
+    .shadow_pending    (shadow_pending),
+    .shadow_version    (shadow_version),
+    .init_pending      (init_pending),
+    .init_block        (init_block),
     .swap_fifo_full    (swap_fifo_full),
     .land_enable       (land_enable),
     .stage_channel     (stage.channel),

@@ -37,6 +37,8 @@ module ppy_chan_mgr_trk
   localparam int STEP_W = 6;
   localparam int REM_W = CHIP_W + 1;
   localparam int MASK_PERIOD = 33;
+  localparam int BLOCK_SHIFT = $clog2(SAMPLES_PER_BLOCK);
+  localparam int RATE_CHIP_LSB = FREQ_W - BLOCK_SHIFT;
 
   typedef enum logic [3:0] {
     IDLE,
@@ -57,6 +59,9 @@ module ppy_chan_mgr_trk
   logic  [  FREQ_W-1:0] multiplier;
   logic  [   SUM_W-1:0] addend;
   logic  [   SUM_W-1:0] acc_sum;
+  logic  [   SUM_W-1:0] rate_sum;
+  logic                 rate_range_bad;
+  logic                 rate_len_bad;
   logic  [  FREQ_W-1:0] delta;
   logic  [  FREQ_W-1:0] dividend;
   logic  [   REM_W-1:0] remainder;
@@ -163,11 +168,20 @@ module ppy_chan_mgr_trk
     end
   end
 
-  // Code rate
+  // Code rate, exact and signed
   always_ff @(posedge core_clk) begin
-    if (step == RATE) code_rate <= chip_rate_word + acc_high[FREQ_W-1:0];
+    if (step == RATE) rate_sum <= {2'b00, chip_rate_word} + acc_high;
   end
-  assign rate_bad = (code_rate == '0) || code_rate[FREQ_W-1];
+  assign code_rate = rate_sum[FREQ_W-1:0];
+
+  // The rate must stay at or below len x 2^22, so a code period lasts at least
+  // one block. Once the rate is known to be below 2^31 this needs only its
+  // chip-per-block bits against len and an OR of the bits below them.
+  assign rate_range_bad = (rate_sum == '0) || (rate_sum[SUM_W-1:FREQ_W-1] != '0);
+  assign rate_len_bad = (CHIP_W'(rate_sum[FREQ_W-2:RATE_CHIP_LSB]) > code_len)
+      || ((CHIP_W'(rate_sum[FREQ_W-2:RATE_CHIP_LSB]) == code_len)
+          && (rate_sum[RATE_CHIP_LSB-1:0] != '0));
+  assign rate_bad = rate_range_bad || rate_len_bad;
 
   // Chip modulo len, then plus the reference chip
   always_ff @(posedge core_clk) begin

@@ -1,8 +1,8 @@
 # Channel manager unit test, targets test-chan-mgr-build and test-chan-mgr
 CHAN_MGR_SEEDS ?= 1 2 3 4
 CHAN_MGR_FULL_SEEDS ?= 1 2
-CHAN_MGR_SRC := $(RTL)/chan_mgr/ppy_chan_mgr_trk.sv $(RTL)/chan_mgr/ppy_chan_mgr.sv \
-	$(RTL)/chan_mgr/ppy_chan_mgr_checker.sv dv/unit/chan_mgr/tb_chan_mgr.sv
+CHAN_MGR_SRC := $(addprefix $(RTL)/chan_mgr/,$(shell cat $(RTL)/chan_mgr/chan_mgr.f)) \
+	$(addprefix $(RTL)/chan_mgr/,$(shell cat $(RTL)/chan_mgr/chan_mgr_checkers.f)) dv/unit/chan_mgr/tb_chan_mgr.sv
 
 # The layout size and the product size
 test-chan-mgr-build:

@@ -73,6 +73,8 @@ module tb_chan_mgr
   int retasks_seen = 0;
   int latches_seen = 0;
   int swaps_seen = 0;
+  int late_starts = 0;
+  int rate_limit_hits[3];
 
   // Results
   int passed = 0;
@@ -183,15 +185,18 @@ module tb_chan_mgr
     logic [31:0] delta;
     logic [127:0] state;
     longint len;
+    longint rate_exact;
     doppler = longint'($signed(cmd.args[3]));
     ratio = longint'(cmd.desc.carrier_ratio);
     product = 128'(doppler) * 128'(ratio);
+    len = longint'(cmd.args[1][13:0]);
     carrier = cmd.desc.if_word + cmd.args[3];
-    rate = cmd.desc.chip_rate_word + product[63:32];
-    rate_bad = (rate == 0) || (rate >= 32'h8000_0000);
+    // The rate is checked without wrapping, against 2^31 - 1 and len x 2^22
+    rate_exact = longint'(cmd.desc.chip_rate_word) + longint'(product >>> 32);
+    rate = 32'(rate_exact);
+    rate_bad = (rate_exact < 1) || (rate_exact > 64'h7fff_ffff) || (rate_exact > len * (64'd1 << 22));
     delta = 32'(start_block * 1024) - cmd.args[4];
     ref_bad = delta >= 32'h8000_0000;
-    len = longint'(cmd.args[1][13:0]);
     state = {64'd0, 18'd0, cmd.args[2][31:18], cmd.args[2][17:0], 14'd0} + 128'(rate) * 128'(delta);
     frac = state[31:0];
     chip = int'((state >> 32) % 128'(len));
@@ -276,6 +281,10 @@ module tb_chan_mgr
               model_block + 2
               ));
           trk_math(cmd, start_block, carrier, rate, rate_bad, ref_bad, chip, frac, mask);
+          for (int k = 0; k < 3; k++) begin
+            if (cmd.args[3] == '0 && cmd.desc.chip_rate_word == 32'((longint'(len) << 22) + k - 1))
+              rate_limit_hits[k]++;
+          end
           if (rate_bad) status = ACK_BAD_RATE;
           else if (ref_bad) status = ACK_BAD_REF_TIME;
           else status = ACK_OK;
@@ -288,7 +297,8 @@ module tb_chan_mgr
             check(ack.start_block == '0, {what, ": start block of a reject"});
           if (status == ACK_OK) begin
             start_t start;
-            start.block   = longint'(ack.start_block);
+            start.block = longint'(ack.start_block);
+            if (start.block > block_at_push + 2) late_starts++;
             start.task_id = (latest_task(c) + 1) % 256;
             // A start not yet reached by a later TRK's start block never runs
             while (starts[c].size() != 0 && starts[c][$].block >= start.block)
@@ -537,9 +547,15 @@ module tb_chan_mgr
     end
   endtask
 
-  // Monitor: model updates in clock order
-  cmd_t cmd_in_flight;
-  bit   ack_seen;
+  // Monitor: model updates in clock order. Acknowledgments come in command
+  // order and each is applied to the model in the clock it first shows.
+  typedef struct {
+    cmd_t   cmd;
+    longint block;
+  } sent_t;
+
+  sent_t sent_queue[$];
+  bit    ack_seen;
 
   always @(posedge core_clk) begin
     if (!core_rst_n) begin
@@ -551,8 +567,17 @@ module tb_chan_mgr
       end
       if (corr_mgr_block_valid) model_block = longint'(corr_mgr_block);
       if (mgr_host_ack_valid && !ack_seen) begin
-        model_ack(cmd_in_flight, mgr_host_ack);
+        if (sent_queue.size() == 0) begin
+          check(0, "acknowledgment with no command sent");
+        end else begin
+          block_at_push = sent_queue[0].block;
+          model_ack(sent_queue[0].cmd, mgr_host_ack);
+        end
         ack_seen = 1;
+      end
+      if (mgr_host_ack_valid && host_mgr_ack_ready) begin
+        ack_seen = 0;
+        if (sent_queue.size() != 0) void'(sent_queue.pop_front());
       end
       if (corr_mgr_swap_valid) begin
         automatic int c = int'(corr_mgr_swap.channel);
@@ -647,7 +672,9 @@ module tb_chan_mgr
 
   // Loops stand-in
   nco_update_t update_queue[$];
+  bit update_late[$];
   int updates_sent;
+  int late_updates_sent;
 
   function automatic void schedule_update(input int c, input chan_slot_t slot, input longint block);
     nco_update_t u;
@@ -659,6 +686,7 @@ module tb_chan_mgr
     u.carrier_freq = $urandom();
     u.code_rate = $urandom();
     update_queue.push_back(u);
+    update_late.push_back($urandom_range(0, 99) < 15);
   endfunction
 
   task automatic run_loops();
@@ -666,6 +694,17 @@ module tb_chan_mgr
       @(negedge core_clk);
       if (update_queue.size() != 0) begin
         loops_mgr_update = update_queue.pop_front();
+        // A late update waits for the slot read of the channel before its own,
+        // so it lands between that read and its own channel's read, before or
+        // after the manager has prefetched its channel.
+        if (update_late.pop_front()) begin
+          int c = int'(loops_mgr_update.channel);
+          int previous = (c == 0) ? NUM_CHANNELS - 1 : c - 1;
+          longint target = longint'(loops_mgr_update.dump_block) + ((c == 0) ? 0 : 1);
+          while (last_read_block[previous] < target && core_rst_n) @(negedge core_clk);
+          repeat ($urandom_range(0, 10)) @(negedge core_clk);
+          late_updates_sent++;
+        end
         loops_mgr_update_valid = 1'b1;
         do begin
           @(posedge core_clk);
@@ -677,12 +716,23 @@ module tb_chan_mgr
     end
   endtask
 
-  // Host stand-in
+  // Host stand-in, now and then with acknowledgments held off for about three
+  // blocks, as a full record ring does
+  int ack_stalls;
+
   task automatic run_host_ready();
     while (core_rst_n) begin
       @(negedge core_clk);
       host_mgr_ack_ready = $urandom_range(0, 99) < 60;
       host_mgr_record_ready = $urandom_range(0, 99) < 70;
+      if ($urandom_range(0, 2999) == 0) begin
+        ack_stalls++;
+        host_mgr_ack_ready = 1'b0;
+        repeat (3 * NUM_CHANNELS * 40) begin
+          @(negedge core_clk);
+          if (!core_rst_n) return;
+        end
+      end
     end
   endtask
 
@@ -736,6 +786,20 @@ module tb_chan_mgr
       cmd.args[3] = ($urandom_range(0, 9) == 0) ? $urandom() :
           32'($signed($urandom_range(0, 1_049_600)) - 524_800);
       begin
+        // Rates on the len x 2^22 and 2^31 - 1 limits, and sums that wrap past 2^32
+        int rate_pick = $urandom_range(0, 19);
+        longint rate_limit = longint'(len) << 22;
+        if (rate_limit > 64'h7fff_ffff) rate_limit = 64'h7fff_ffff;
+        if (rate_pick < 2) begin
+          cmd.args[3] = '0;
+          cmd.desc.chip_rate_word = 32'(rate_limit + longint'($urandom_range(0, 2)) - 1);
+        end else if (rate_pick == 2) begin
+          cmd.desc.carrier_ratio = 32'd2_789_115;
+          cmd.args[3] = 32'd524_800;
+          cmd.desc.chip_rate_word = 32'hffff_ffff - 32'($urandom_range(0, 600));
+        end
+      end
+      begin
         longint now = model_block * 1024;
         int age_pick = $urandom_range(0, 19);
         longint age = (age_pick == 0) ? -longint'($urandom_range(
@@ -765,7 +829,7 @@ module tb_chan_mgr
     return cmd;
   endfunction
 
-  // Sends commands one at a time; the acknowledgment is checked by the monitor
+  // Sends commands; the acknowledgments are checked by the monitor
   task automatic run_commands(input int count);
     for (int n = 0; n < count && core_rst_n; n++) begin
       cmd_t cmd = random_command();
@@ -776,13 +840,15 @@ module tb_chan_mgr
       do begin
         @(posedge core_clk);
       end while (!mgr_host_cmd_ready && core_rst_n);
-      cmd_in_flight = cmd;
-      ack_seen = 0;
-      block_at_push = model_block;
+      sent_queue.push_back('{cmd, model_block});
       if (cmd.opcode == OP_LATCH) latch_in_flight = 1;
       @(negedge core_clk);
       host_mgr_cmd_valid = 1'b0;
-      while (!(mgr_host_ack_valid && host_mgr_ack_ready) && core_rst_n) @(posedge core_clk);
+      // Half the time the next command follows as soon as the manager takes
+      // it, as the dispatcher does, with the acknowledgment still pending
+      if ($urandom_range(0, 1) == 0) begin
+        while (sent_queue.size() != 0 && core_rst_n) @(posedge core_clk);
+      end
       repeat ($urandom_range(0, 30)) @(negedge core_clk);
     end
   endtask
@@ -805,7 +871,9 @@ module tb_chan_mgr
     core_rst_n = 1'b0;
     idle_inputs();
     update_queue.delete();
-    ack_seen = 1;
+    update_late.delete();
+    ack_seen = 0;
+    sent_queue.delete();
     repeat (3) begin
       @(posedge core_clk);
       check(
@@ -836,8 +904,9 @@ module tb_chan_mgr
   endtask
 
   task automatic check_drops(input string phase);
-    check(int'(dut.update_drop_count) == model_drops, $sformatf(
-          "%s: %0d updates dropped, model %0d", phase, dut.update_drop_count, model_drops));
+    check(int'(dut.u_update.update_drop_count) == model_drops, $sformatf(
+          "%s: %0d updates dropped, model %0d", phase, dut.u_update.update_drop_count, model_drops
+          ));
   endtask
 
   initial begin
@@ -865,7 +934,13 @@ module tb_chan_mgr
     check_drops("end");
     check(swap_expected.size() == 0, "every swap report produced its SWAP record");
 
-    $display("%0d updates sent, %0d dropped as stale", updates_sent, model_drops);
+    $display("%0d updates sent (%0d late), %0d dropped as stale", updates_sent, late_updates_sent,
+             model_drops);
+    $display("TRKs at len x 2^22 - 1, len x 2^22 and len x 2^22 + 1: %0d, %0d, %0d",
+             rate_limit_hits[0], rate_limit_hits[1], rate_limit_hits[2]);
+    $display(
+        "%0d long acknowledgment stalls, %0d TRKs started more than two blocks after their push",
+        ack_stalls, late_starts);
     $display("%0d starts (%0d re-tasks), %0d swaps, %0d latches reached the correlator",
              starts_seen, retasks_seen, swaps_seen, latches_seen);
     foreach (status_count[status]) $display("%-20s %0d", status.name(), status_count[status]);
