@@ -265,7 +265,9 @@ mask, the state at the first sample of the next block whose processing has
 not started when the command is accepted: carrier phase and cycle count,
 code chip and fraction, secondary index, the NCO words, the period count of
 the running interval and the generation. All latched channels refer to the
-same sample. The state is the one before the latched sample is processed:
+same sample. A LATCH that finds a channel's earlier latch still waiting for
+its block leaves that latch as it is, so each channel writes one LATCH
+record for that block, and the command is still acknowledged OK. The state is the one before the latched sample is processed:
 the period count is the number of epochs since the running interval opened,
 not counting an epoch at the latched sample, and the generation is the one in
 force for the sample before it. Latching does not disturb accumulation.
@@ -946,18 +948,45 @@ values), and its *o* is the refinement offset. The refined Doppler word is
 dop\ :sub:`b` + ((*o* × step) >>> 3), which leaves at most an eighth of a
 step of error.
 
+The post-passes run on the lane array of the main passes. Each chain of
+lanes is a run of whole lane segments whose top lane takes its own replica
+stream, and every segment has its own carrier word, so a refinement pass
+serves four peaks at four offsets each. With fewer than four valid peaks the
+groups of a missing peak repeat the stream and carrier of peak 0, and their
+sums are ignored. The winners are taken from the noncoherent sums as the power
+unit writes the last interval of the pass, in lane order. A post-pass adds
+nothing to the noise sum or the cell count and never enters the peak list.
+
+For example, with ``NL`` = 512 and *L* = 4, an unfolding pass forms four
+chains of 128 lanes, and a winner in lane 300 is lane *e* = 44 of chain
+*m* = 2, so its resolved phase is folded phase + 2 × *P*\ :sub:`f` - 20
+(mod len × *s*).
+
 Passes and cycles
 ~~~~~~~~~~~~~~~~~
 
 There are bins × *G*\ :sub:`b` main passes, and with *V* valid peaks there
 are *V* unfolding passes when *L* > 1 and one refinement pass when *V* > 0.
-Every pass takes *N* clocks and passes run back to back, so with the
-capture excluded the search takes
+Every pass takes *N* clocks. The main passes run back to back. The
+post-passes need the sorted peak list, and the refinement pass needs every
+unfolding result, so the post-passes run one at a time, each from its own
+replica preload to the drain of its sums. With the capture excluded the
+search takes
 
   cycles = *N* × (bins × *G*\ :sub:`b` + post-passes) + *t*
 
-where *t* is a fixed tail for the last power and scan. The cycle count in the
+where the tail *t* holds the drain of the last main pass through the power
+unit and the peak scanner (about 2 × ``NL`` clocks), the multiplier products
+that set up the post-passes (a few tens of clocks per peak), and for every
+post-pass its replica preload of ``NL`` / *L* or ``NL`` / 16 values and its
+drain through the power unit (about ``NL`` clocks). The cycle count in the
 record counts core clocks from the start of the first pass to the record.
+
+The requirements' pass formula counts the main passes only. For the measured
+search (``NL`` = 512, 1,023-chip code, *s* = 2, *L* = 1, 21 bins, so 84 main
+passes and one refinement pass), ``make search-targets`` reports a lane
+utilization of 99.90% and 175,680 cycles, which is 2.22% above the formula's
+171,864.
 
 Record
 ~~~~~~
