@@ -62,6 +62,7 @@ test:
 include dv/unit/unit.mk
 -include dv/model/model.mk
 -include dv/tb/tb.mk
+include syn/synth.mk
 
 # Deliberate test bugs
 mutants:

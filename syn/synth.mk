@@ -1,0 +1,84 @@
+# Synthesis, timing and layout targets on the OpenROAD flow (FLOW_HOME)
+#
+# make synth                    full size ppy_top, report in build/synth/report.txt
+# make synth-unit UNIT=<module> one unit on its own, report in build/synth/<module>/report.txt
+#                               (SYNTH_SOURCE_LIST=<file list> for a unit not yet in rtl/ppy_src.f)
+# make pnr                      layout of ppy_top at 8 channels and 64 lanes
+
+SYN_DIR := syn
+SYNTH_BUILD := $(BUILD)/synth
+SYNTH_CONFIG := $(abspath $(SYN_DIR)/config.mk)
+STA ?= sta
+SYNTH_SOURCE_LIST ?= $(RTL)/ppy_src.f
+
+# The flow runs in a clean make environment, so options of this make do not
+# leak into its variables. Logs go to the work area and the last lines are
+# shown when a step fails.
+# $(1) work area, $(2) design, $(3) channels, $(4) lanes, $(5) flow target
+define orfs
+	@test -n "$(FLOW_HOME)" -a -d "$(FLOW_HOME)/platforms/asap7" || { echo "FLOW_HOME must point at the OpenROAD flow with the ASAP7 platform"; false; }
+	@mkdir -p $(1)
+	@echo "flow: $(5) of $(2) ($(3) channels, $(4) lanes) in $(1)"
+	@env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	  DESIGN_CONFIG=$(SYNTH_CONFIG) DESIGN_NAME=$(2) WORK_HOME=$(abspath $(1)) \
+	  PPY_NUM_CHANNELS=$(3) PPY_NUM_LANES=$(4) PPY_SOURCE_LIST=$(abspath $(SYNTH_SOURCE_LIST)) \
+	  NUM_CORES=2 $(5) \
+	  >$(1)/flow_$(5).log 2>&1 || { tail -n 40 $(1)/flow_$(5).log; false; }
+endef
+
+# Liberty files of one corner as the flow resolves them
+# $(1) work area, $(2) design, $(3) corner
+define corner_libs
+$$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -s --no-print-directory -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(SYNTH_CONFIG) DESIGN_NAME=$(2) WORK_HOME=$(abspath $(1)) \
+  print-$(3)_LIB_FILES | sed -n 's/^$(3)_LIB_FILES: //p')
+endef
+
+# Timing and area report; fails on a missing section, then on failing setup
+# $(1) work area, $(2) design, $(3) corner, $(4) netlist, $(5) report, $(6) title, $(7) stage,
+# $(8) parasitics, $(9) instances that the area table must list
+REPORT_SECTIONS := "== Constraint checks" "== Worst setup slack per clock" \
+	"== Worst 20 setup paths" "== Worst hold slack" "== Cells and area per unit instance"
+define sta_report
+	@libs="$(call corner_libs,$(1),$(2),$(3))"; test -n "$$libs" || { echo "no liberty files for corner $(3)"; false; }; \
+	status=0; \
+	PPY_LIBS="$$libs" PPY_NETLIST=$(4) PPY_TOP=$(2) PPY_SDC=$(abspath $(SYN_DIR)/constraints.sdc) \
+	  PPY_REPORT=$(5) PPY_DETAILS=$(basename $(5))_paths.txt PPY_TITLE="$(6)" PPY_STAGE=$(7) PPY_SPEF=$(8) \
+	  $(STA) -no_init -exit $(SYN_DIR)/sta.tcl >$(1)/sta_$(3).log 2>&1 || status=$$?; \
+	for section in $(REPORT_SECTIONS); do \
+	  grep -qx -- "$$section" $(5) 2>/dev/null || { echo "$(5): section '$$section' missing"; tail -n 20 $(1)/sta_$(3).log; exit 1; }; \
+	done; \
+	for unit in $(9); do \
+	  grep -q "^$$unit " $(5) || { echo "$(5): no area line for $$unit"; exit 1; }; \
+	done; \
+	awk '/^== Worst 20 setup paths/ {inside = 1; next} /^$$/ {inside = 0} inside && $$1 ~ /^[0-9]+$$/ {count++} END {exit count == 0}' $(5) \
+	  || { echo "$(5): no timing path listed"; exit 1; }; \
+	sed -n '/^== Worst setup/,/^$$/p' $(5); \
+	test $$status -eq 0 || { echo "timing fails, see $(5) and $(basename $(5))_paths.txt"; exit $$status; }
+endef
+
+SYNTH_NETLIST = $(1)/results/asap7/$(2)/base/1_2_yosys.v
+
+.PHONY: synth synth-unit pnr
+# Unit instances that the area table of ppy_top must list
+SYNTH_UNITS := u_ingress u_code_mem u_correlator u_loops u_chan_mgr u_host
+
+synth:
+	$(call orfs,$(SYNTH_BUILD)/ppy_top,ppy_top,48,512,synth)
+	$(call sta_report,$(SYNTH_BUILD)/ppy_top,ppy_top,WC,$(call SYNTH_NETLIST,$(SYNTH_BUILD)/ppy_top,ppy_top),$(SYNTH_BUILD)/report.txt,ppy_top at 48 channels and 512 lanes by make synth: slow corner (ASAP7 RVT SS 0.63 V 100 C) on the synthesized netlist with ideal clocks and no wires,synth,,$(SYNTH_UNITS))
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module>"; false; }
+	$(call orfs,$(SYNTH_BUILD)/$(UNIT),$(UNIT),48,512,synth)
+	$(call sta_report,$(SYNTH_BUILD)/$(UNIT),$(UNIT),WC,$(call SYNTH_NETLIST,$(SYNTH_BUILD)/$(UNIT),$(UNIT)),$(SYNTH_BUILD)/$(UNIT)/report.txt,$(UNIT) at 48 channels and 512 lanes by make synth-unit UNIT=$(UNIT): slow corner (ASAP7 RVT SS 0.63 V 100 C) on the synthesized netlist with ideal clocks and no wires,synth)
+
+# Layout at the reduced sizes, then setup and hold on the routed netlist at both corners
+PNR_BUILD := $(SYNTH_BUILD)/pnr
+PNR_RESULTS := $(PNR_BUILD)/results/asap7/ppy_top/base
+PNR_DRC := $(PNR_BUILD)/reports/asap7/ppy_top/base/5_route_drc.rpt
+pnr:
+	$(call orfs,$(PNR_BUILD),ppy_top,8,64,finish)
+	@test -f $(PNR_DRC) || { echo "$(PNR_DRC) missing"; false; }
+	@! grep -q "violation type:" $(PNR_DRC) || { echo "router DRC violations in $(PNR_DRC)"; false; }
+	$(call sta_report,$(PNR_BUILD),ppy_top,WC,$(PNR_RESULTS)/6_final.v,$(PNR_BUILD)/report_slow.txt,ppy_top at 8 channels and 64 lanes by make pnr: slow corner (ASAP7 RVT SS 0.63 V 100 C) on the routed netlist,layout,$(PNR_RESULTS)/6_final.spef)
+	$(call sta_report,$(PNR_BUILD),ppy_top,BC,$(PNR_RESULTS)/6_final.v,$(PNR_BUILD)/report_fast.txt,ppy_top at 8 channels and 64 lanes by make pnr: fast corner (ASAP7 RVT FF 0.77 V 25 C) on the routed netlist,layout,$(PNR_RESULTS)/6_final.spef)
