@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in
 it. Each row is a fault they showed with a concrete case, the fix that went
 into the architecture, and the test or run that covers it. A second review
 of the plan added the rows marked R2. "Not yet written" means the unit that
-carries the fix is not part of this release or the test has not landed.
+carries the fix is not connected in this release or the test has not landed.
 
 .. list-table::
    :header-rows: 1
@@ -23,20 +23,26 @@ carries the fix is not part of this release or the test has not landed.
      - high
      - 16-bit ACQ tags. A TRK whose tag is not in the result table is
        rejected with ``TAG_NOT_FOUND``.
-     - Not yet written (search unit).
+     - Top level not yet written, because the search is not connected
+       there. TRK from_acq with an empty result table is rejected in
+       ``tb-smoke``. Search handoff lookups by tag in ``test-search``.
    * - DR-2
      - With a 4.092 MHz IF and D = 40 the snapshot integrate-and-dump has
        nulls at multiples of 1.023 MHz and erases the signal.
      - high
      - The snapshot writer removes the IF with its own NCO before
        integrating.
-     - Not yet written (search unit).
+     - Snapshot words with a non-zero IF against an independent
+       computation in ``test-ingress``. Top-level acquisition not yet
+       written.
    * - DR-3
      - E1C, fold 4, true phase 3,000 chips. The folded peak gives 954 chips
        and the handoff is 2,046 chips off three times in four.
      - high
      - L unfolded verification passes per held peak on the same snapshot.
-     - Not yet written (search unit).
+     - Fold 2 and 4 with the true phase in each quarter in ``test-
+       search``. Fails as a known issue, because the unfolding passes are
+       not built.
    * - DR-4
      - A SYNC with follow-on settings is followed by a secondary-epoch
        RECFG. The RECFG fires on an unsynchronised counter, is overwritten,
@@ -45,20 +51,23 @@ carries the fix is not part of this release or the test has not landed.
      - Secondary-epoch RECFG is rejected until the code is wiped. During
        sync RECFG may not change tcoh. The follow-on arms when the shadow
        is free.
-     - Not yet written (sync unit).
+     - Not yet written (sync not connected at the top level). The rules
+       are in the specification.
    * - DR-5
      - A 250 Hz Doppler error on L5 moves the code up to 0.93 chip over the
        0.43 s search, so half the handoffs start more than half a chip off.
      - high
      - Refinement passes either side of each held peak (see R2-5).
-     - Not yet written (search unit).
+     - Signal at a bin edge in ``test-search``. Fails as a known issue,
+       because the refinement passes are not built.
    * - DR-6
      - Twenty ACQs at cold start fill the search queue, and the TRK and
        ABORT behind them wait 0.42 s per search.
      - high
      - An ACQ that finds the search queue full is rejected as busy. ABORT
        bypasses the queue.
-     - Not yet written (search unit).
+     - Queue full (BUSY) with an ABORT behind it in ``test-search``. The
+       top-level case with a TRK behind the ACQs is not yet written.
    * - DR-7
      - A second RECFG lands in the slot that applies the first. The
        correlator applies the first and the manager later activates the
@@ -66,7 +75,9 @@ carries the fix is not part of this release or the test has not landed.
      - high
      - No shadow write while the channel's slot runs. The swap report names
        the shadow version applied.
-     - Not yet written.
+     - ``tb-recfg_epoch`` and ``tb-recfg_epoch_clock`` (RECFGs into the
+       slot of a pending swap and on the epoch clock), the shadow-write
+       assertion of the channel manager checker in every run.
    * - DR-8
      - A loop update for a re-tasked channel lands after the TRK and
        overwrites the new NCO words. A STOP during a long sync leaves the
@@ -75,14 +86,17 @@ carries the fix is not part of this release or the test has not landed.
      - Updates and sync results carry the task number and stale ones are
        dropped. The first dump of a task reseeds the loop. STOP and TRK
        cancel a sync job.
-     - Not yet written.
+     - ``tb-retask_in_flight`` (loop update of the old task dropped by
+       task number). Cancel during accumulation and correlation followed
+       by a new long job in ``test-sec-sync``.
    * - DR-9
      - A front-end reset during an L5 capture ends the capture but the
        search waits for words forever.
      - high
      - The ingress reports the abort. The ACQ is answered with an error and
        the snapshot is invalid.
-     - Not yet written (search unit).
+     - Front-end reset mid-capture in ``test-ingress``, gap mid-search
+       and reuse after it in ``test-search``.
    * - DR-10
      - A CMD_PUSH accepted just before a core reset never gets its
        response, and a record burst cut after three beats splices into the
@@ -90,34 +104,41 @@ carries the fix is not part of this release or the test has not landed.
      - high
      - ``core_rst_n`` is ARESETn of both AXI ports, so the interconnect is
        reset with the block.
-     - Not yet written.
+     - ``tb-core_reset`` (reset mid-burst and one cycle after a CMD_PUSH,
+       accesses in the first cycle after reset, the bus models reset with
+       the block).
    * - DR-11
      - PLL 10 Hz at 20 ms (Bn·T = 0.2) gives 15.7 Hz of noise bandwidth,
        and 5 Hz at 100 ms diverges.
      - high
      - Discrete-time gains from a correction table up to Bn·T = 0.5, and a
        larger Bn·T is rejected.
-     - Not yet written.
+     - Noise bandwidth at Bn·T 0.01, 0.2 and 0.5 in ``test-loops``, and
+       ``BAD_BANDWIDTH`` in ``tb-field_checks``.
    * - DR-12
      - The PLL variance target cannot be met at 1 or 4 ms because the
        Costas loop slips at 25 dB-Hz.
      - high
      - The target is measured on a wiped pilot at tcoh = 20 ms with the
        four-quadrant discriminator.
-     - Not yet written.
+     - ``make pll-variance``. One of eight points misses the target, see
+       the known issues.
    * - DR-13
      - At 10 Hz and 1 ms the integrator increments are below one NCO LSB,
        leaving a dead zone of ±0.33 rad.
      - high
      - At least 16 fraction bits below the NCO LSB in the filter state.
-     - Not yet written.
+     - A held 0.1 rad error at 10 Hz and 1 ms drives the carrier word as
+       predicted in ``test-loops``.
    * - DR-14
      - Taps of ±31 samples need 1,086 replica samples a block, which leaves
        no time to load the next context within 136 clocks.
      - medium
      - The last 31 replica samples are saved in the context and the next
        context and code words are prefetched early.
-     - Not yet written.
+     - The correlator checker asserts that every slot is exactly 136
+       clocks in every run, including ``tb-all_channels_full`` at maximum
+       spacing and ``tb-code_wrap`` with wraps at a slot boundary.
    * - R2-1
      - A RECFG swap raises the generation, so the loop update computed
        from the dump that closed the old generation is dropped as stale and
@@ -125,39 +146,46 @@ carries the fix is not part of this release or the test has not landed.
      - high
      - Stale updates are found by a task number that only TRK and STOP
        change. The generation only tags records.
-     - Not yet written.
+     - ``tb-recfg`` and ``tb-recfg_epoch``: the model applies the closing
+       dump's update after every swap and checks every later dump bit-
+       exactly.
    * - R2-2
      - A RECFG during an 18 s sync raises the generation, the sync result
        is dropped as stale, and the channel stays in sync for good.
      - high
      - Sync results are matched by task number, which RECFG does not
        change.
-     - Not yet written (sync unit).
+     - Not yet written (sync not connected at the top level). The rule is
+       in the specification.
    * - R2-3
      - A front-end reset during the passes of a search leaves results
        whose time base misses the lost samples, and TRK from them tracks
        noise.
      - high
-     - Not yet decided. The ingress reports every gap and front-end reset
-       to the search.
-     - Not yet written (search unit).
+     - On every gap or front-end reset the search invalidates the snapshot
+       and every stored result and ends a running search with an error.
+     - Gap mid-search and reuse after it in ``test-search``.
    * - R2-4
      - Firmware reads a write pointer that runs ahead of the DRAM writes
        and reads stale slots.
      - high
      - ``RING_DONE`` advances only over records whose write responses have
        arrived in order, with one AXI ID.
-     - Not yet written.
+     - ``tb-ring_done_order`` (burst data committed only at its write
+       response, long response latencies).
    * - R2-5
      - Refinement at a quarter step either side leaves a quarter step of
        Doppler error, not an eighth.
      - medium
-     - Not yet decided (search unit).
-     - Not yet written (search unit).
+     - Refinement at plus and minus 1/8 and 3/8 of a step, which leaves at
+       most an eighth of a step.
+     - Not yet written: the refinement passes are specified but not
+       built.
    * - R2-6
      - The post-passes put a 1,023-chip search 14% over the pass formula
        and under 95% lane use, hidden by adding them to the formula.
      - high
-     - Not yet decided (search unit). The target is measured against the
+     - No unfolding pass at fold 1, and the per-peak work shares passes.
+       The target is measured against the requirements' formula.
+     - ``make search-targets``, main passes only, against the
        requirements' formula.
-     - Not yet written (search unit).
