@@ -5,6 +5,7 @@ class ppy_tb_axi_memory;
   int unsigned                  aw_ready_percent;
   int unsigned                  w_ready_percent;
   int unsigned                  max_b_latency;
+  bit                           commit_at_b;
   longint                       error_burst;
   bit                   [  1:0] error_resp;
 
@@ -33,6 +34,8 @@ class ppy_tb_axi_memory;
   local bit                     b_busy;
   local bit             [  1:0] b_resp;
   local longint                 b_index;
+  local bit             [ 39:0] b_addr;
+  local bit             [511:0] b_data;
 
   function new(virtual ppy_tb_axi_if port, ppy_tb_rng delays);
     vif = port;
@@ -40,6 +43,7 @@ class ppy_tb_axi_memory;
     aw_ready_percent = 70;
     w_ready_percent = 70;
     max_b_latency = 12;
+    commit_at_b = 0;
     error_burst = -1;
     error_resp = 2'b10;
     ring_base = '0;
@@ -135,6 +139,7 @@ class ppy_tb_axi_memory;
         vif.bvalid <= 0;
         b_busy = 0;
         b_count++;
+        if (commit_at_b && b_resp == 2'b00) commit(b_addr, b_data, b_index);
         if (b_resp != 2'b00) stopped = 1;
         else if (!stopped && longint'(acked_index) == b_index) acked_index++;
       end else if (!vif.bvalid) begin
@@ -153,16 +158,37 @@ class ppy_tb_axi_memory;
         error_count++;
       end else begin
         b_resp = 2'b00;
-        for (int beat = 0; beat < 8; beat++) mem[addr+40'(8*beat)] = data[64*beat+:64];
-        line_index[addr] = longint'(index);
+        if (!commit_at_b) commit(addr, data, index);
       end
       burst_count++;
       b_index = index;
+      b_addr  = addr;
+      b_data  = data;
       b_busy  = 1;
       b_wait  = rng.below(max_b_latency + 1);
       vif.bid   <= '0;
       vif.bresp <= b_resp;
     end
+  endfunction
+
+  // With commit_at_b the slot keeps the previous lap's record until the B handshake, as a DRAM
+  // behind a write buffer would
+  local function void commit(bit [39:0] addr, bit [511:0] data, longint index);
+    for (int beat = 0; beat < 8; beat++) mem[addr+40'(8*beat)] = data[64*beat+:64];
+    line_index[addr] = longint'(index);
+  endfunction
+
+  // Bursts whose data has arrived and whose slot does not hold them yet
+  function int unsigned uncommitted_slots();
+    int unsigned count = 0;
+    int paired = aw_queue.size() < w_queue.size() ? aw_queue.size() : w_queue.size();
+    for (int k = 0; k < paired; k++) if (!holds(aw_queue[k], aw_index_queue[k])) count++;
+    if (b_busy && !holds(b_addr, b_index)) count++;
+    return count;
+  endfunction
+
+  local function bit holds(bit [39:0] addr, longint index);
+    return line_index.exists(addr) && line_index[addr] == longint'(index);
   endfunction
 
   function int w_beat_count();

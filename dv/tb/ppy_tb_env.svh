@@ -33,6 +33,10 @@ class ppy_tb_env;
   int unsigned                   last_done;
   bit                            reader_paused;
   bit                            reader_active;
+  int unsigned                   poll_min;
+  int unsigned                   poll_span;
+  int unsigned                   done_reads;
+  int unsigned                   done_reads_in_flight;
   bit                            seq_known;
   int unsigned                   next_seq;
   longint unsigned               sequence_hole;
@@ -75,6 +79,10 @@ class ppy_tb_env;
     show_records = $test$plusargs("show_records");
     reader_paused = 0;
     reader_active = 0;
+    poll_min = 20;
+    poll_span = 200;
+    done_reads = 0;
+    done_reads_in_flight = 0;
     test_name = "";
     ring_base = 40'h12_3456_0000;
     ring_size_log2 = 8;
@@ -414,11 +422,13 @@ class ppy_tb_env;
       bit [31:0] done_count;
       bit [1:0] resp;
       bit done;
-      core_cycles(20 + rng.below(200));
+      core_cycles(poll_min + rng.below(poll_span));
       if (!reader_active || reader_paused || !core_vif.rst_n) continue;
       axil.read(RegRingDone, done_count, resp, done);
       if (!done || !reader_active) continue;
       if (resp != RespOkay) $error("RING_DONE read: response %0d", resp);
+      done_reads++;
+      if (memory.uncommitted_slots() > 0) done_reads_in_flight++;
       if (done_count - last_done > 32'h8000_0000)
         $error("RING_DONE went back from %0d to %0d", last_done, done_count);
       if (longint'(done_count) > longint'(memory.acked_index))
@@ -441,8 +451,13 @@ class ppy_tb_env;
     bit [39:0] addr = memory.slot_address(index);
     bit [511:0] record;
     int kind;
-    if (!memory.line_index.exists(addr) || memory.line_index[addr] != index) begin
-      $error("ring slot of record %0d (%h) was not written by that record", index, addr);
+    if (!memory.line_index.exists(addr)) begin
+      $error("ring slot of record %0d (%h) was never written", index, addr);
+      return;
+    end
+    if (memory.line_index[addr] != index) begin
+      $error("ring slot of record %0d (%h) still holds record %0d (sequence %0d)", index, addr,
+             memory.line_index[addr], record_seq(memory.read_record(addr)));
       return;
     end
     record = memory.read_record(addr);

@@ -36,6 +36,11 @@ package ppy_tb_pkg;
     ppy_tb_test_recfg_epoch_clock recfg_epoch_clock;
     ppy_tb_test_retask_in_flight retask_in_flight;
     ppy_tb_test_fe_reset_all fe_reset_all;
+    ppy_tb_test_load_recfg load_recfg;
+    ppy_tb_test_ring_done_order ring_done_order;
+    ppy_tb_test_swap_wrap_group swap_wrap_group;
+    ppy_tb_test_l1c_latch_straddle l1c_latch_straddle;
+    ppy_tb_test_queue_overflow queue_overflow;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -108,6 +113,26 @@ package ppy_tb_pkg;
       "fe_reset_all": begin
         fe_reset_all = new(env);
         return fe_reset_all;
+      end
+      "load_recfg": begin
+        load_recfg = new(env);
+        return load_recfg;
+      end
+      "ring_done_order": begin
+        ring_done_order = new(env);
+        return ring_done_order;
+      end
+      "swap_wrap_group": begin
+        swap_wrap_group = new(env);
+        return swap_wrap_group;
+      end
+      "l1c_latch_straddle": begin
+        l1c_latch_straddle = new(env);
+        return l1c_latch_straddle;
+      end
+      "queue_overflow": begin
+        queue_overflow = new(env);
+        return queue_overflow;
       end
       default: return null;
     endcase

@@ -35,6 +35,7 @@ localparam int StatusQueueOverflow = 0;
 localparam int StatusWriteError = 1;
 
 localparam int IrqCmdRejected = 1;
+localparam int IrqQueueOverflow = 2;
 localparam int IrqWriteError = 3;
 localparam int IrqRecordDrop = 4;
 

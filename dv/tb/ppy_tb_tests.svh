@@ -107,6 +107,44 @@ virtual class ppy_tb_test;
     return make_signal(code, MOD_BPSK, L5ChipRate, 0.0, 0.7e6, doppler_hz, 50.0, epoch_sample);
   endfunction
 
+  // Chip edges half a sample off the sample grid, so a small DLL step never moves an edge by a
+  // whole sample. The replica wraps on epoch_sample.
+  function ppy_tb_signal centred_signal(const ref bit code[], input longint unsigned epoch_sample,
+                                        real doppler_hz);
+    ppy_tb_signal signal = short_signal(code, epoch_sample, doppler_hz);
+    signal.chips_at_zero += 0.125;
+    return signal;
+  endfunction
+
+  // Lock check on tap powers summed over the last dumps, for intervals short enough that one
+  // dump's noise can put an early or late tap above the prompt
+  function void check_lock_average(int channel, int count, string what);
+    real power[NUM_TAPS];
+    int n = env.dumps.exists(channel) ? env.dumps[channel].size() : 0;
+    if (n < count) begin
+      $error("%s: channel %0d has %0d dumps, expected at least %0d", what, channel, n, count);
+      return;
+    end
+    foreach (power[tap]) begin
+      power[tap] = 0.0;
+      for (int k = n - count; k < n; k++) power[tap] += tap_power(env.dumps[channel][k], tap);
+    end
+    if (!(power[TAP_P] > 0.8 * power[TAP_E] && power[TAP_P] > 0.8 * power[TAP_L] &&
+          power[TAP_P] > 2.0 * power[TAP_VE] && power[TAP_P] > 2.0 * power[TAP_VL]))
+      $error(
+          "%s: channel %0d not on the peak over its last %0d dumps: VE %.3g E %.3g P %.3g \
+L %.3g VL %.3g",
+          what,
+          channel,
+          count,
+          power[TAP_VE],
+          power[TAP_E],
+          power[TAP_P],
+          power[TAP_L],
+          power[TAP_VL]
+      );
+  endfunction
+
   function longint unsigned last_dump_time(int channel);
     if (!env.dumps.exists(channel) || env.dumps[channel].size() == 0) return 0;
     return record_time(env.dumps[channel][$]);
@@ -341,8 +379,8 @@ class ppy_tb_test_all_channels extends ppy_tb_test;
 
     // Correlator load against the 7,000-clock block budget
     env.read_reg(RegBlockClocks, data);
-    $display("load: %0d channels, last block %0d core clocks, largest %0d of %0d",
-             env.num_channels, data[13:0], data[29:16], BLOCK_BUDGET_CLOCKS);
+    $display("load: %0d channels, last block %0d core clocks", env.num_channels, data[13:0]);
+    $display("load: max block clocks %0d of 10,240 (budget 7,000)", data[29:16]);
     if (data[29:16] == 0 || data[29:16] > BLOCK_BUDGET_CLOCKS)
       $error(
           "largest block takes %0d core clocks, the budget is %0d", data[29:16], BLOCK_BUDGET_CLOCKS
@@ -1553,5 +1591,618 @@ class ppy_tb_test_fe_reset_all extends ppy_tb_test;
         if (!seen) $error("channel %0d: no dump after the front-end reset", c);
       end
     end
+  endtask
+endclass
+
+// Every channel reconfigured with its swap in one block, against the correlator's block budget
+class ppy_tb_test_load_recfg extends ppy_tb_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 3_000_000 + 100_000 * longint'(env.num_channels);
+  endfunction
+
+  localparam int Period = 4092;
+  localparam int NewTcoh = 2;
+
+  task automatic body();
+    bit codes[8][];
+    bit [31:0] args[6];
+    bit [31:0] data;
+    bit [511:0] ack;
+    longint unsigned start;
+    longint unsigned anchor_block;
+    longint unsigned swap_block;
+    longint unsigned periods = 0;
+    longint unsigned planned[int];
+    int offsets[int];
+    int ids[$];
+    int in_block = 0;
+    setup_bands();
+    env.set_ctrl(0, 1);
+    for (int k = 0; k < 8; k++) begin
+      random_code(codes[k], 1023);
+      env.load_code(9 + k, codes[k]);
+    end
+
+    // Epochs of all channels share a block: a period is 4 blocks less 4 samples, so every
+    // channel's epoch moves 4 samples earlier each period and they stay together
+    anchor_block = env.fe.core_time / 1024 + 8;
+    for (int c = 0; c < env.num_channels; c++) begin
+      ppy_tb_signal signal;
+      offsets[c] = 320 + 8 * (c % 48);
+      signal = centred_signal(codes[c%8], 1024 * anchor_block + 64'(offsets[c]),
+                              real'(rng.range(-900, 900)));
+      env.fe.signals.push_back(signal);
+      env.track(c, DescFixed, signal, 9 + c % 8, 1 + c % 3, (c % 4 == 3) ? 31 : 4, 1, 120, 0, 8,
+                start);
+    end
+    for (int c = 0; c < env.num_channels; c++) wait_dumps(c, 2, 1_000_000);
+
+    // Target block: its predecessor epoch block must be fully processed before the first push
+    do begin
+      periods++;
+      swap_block = anchor_block + 4 * periods;
+    end while (1024 * (swap_block - 3) + 800 < env.fe.core_time + 100);
+    for (int c = 0; c < env.num_channels; c++)
+      planned[c] = 1024 * swap_block + 64'(offsets[c]) - 4 * periods;
+    while (env.fe.core_time < 1024 * (swap_block - 3) + 800) @(posedge env.fe_vif.clk);
+
+    // At most eight commands in the queue, so no push is refused
+    env.axil.max_delay = 0;
+    for (int c = 0; c < env.num_channels; c++) begin
+      int id;
+      args = '{default: 0};
+      args[0] = 32'(c);
+      args[1] = {3'd0, 5'd6, 3'd0, 5'd3, 16'd0};
+      args[5] = common_word5(NewTcoh, 100, 0, 6);
+      if (ids.size() >= 8) env.wait_ack(ids[ids.size()-8], ack);
+      env.push(OP_RECFG, args, id);
+      if (id >= 0) ids.push_back(id);
+    end
+    env.axil.max_delay = 3;
+    foreach (ids[k]) begin
+      env.wait_ack(ids[k], ack);
+      if (ack == '0) continue;
+      if (env.ack_status(ack) != ACK_OK)
+        $error("RECFG of channel %0d: status %s", k, status_name(env.ack_status(ack)));
+      if (record_time(ack) >= 1024 * (swap_block + 1))
+        $error(
+            "RECFG of channel %0d acknowledged at %0d, after block %0d was complete",
+            k,
+            record_time(
+                ack
+            ),
+            swap_block
+        );
+    end
+
+    // Figure of the block that holds every swap, read once its last slot has ended
+    while (env.fe.core_time < 1024 * (swap_block + 1) + 950) @(posedge env.fe_vif.clk);
+    env.read_reg(RegBlockClocks, data);
+    $display("load: block %0d with %0d swaps took %0d core clocks", swap_block, env.num_channels,
+             data[13:0]);
+
+    while (env.fe.core_time < 1024 * (swap_block + 1) + 64'(4 * NewTcoh * Period))
+      @(posedge env.fe_vif.clk);
+    env.drain(2000);
+
+    for (int c = 0; c < env.num_channels; c++) begin
+      longint unsigned swap_time;
+      longint unsigned previous;
+      int after = 0;
+      if (!env.swaps.exists(c) || env.swaps[c].size() != 1) begin
+        $error("channel %0d: %0d SWAP records, 1 expected", c, env.swaps.exists(c
+               ) ? env.swaps[c].size() : 0);
+        continue;
+      end
+      swap_time = record_time(env.swaps[c][0]);
+      if (swap_time / 1024 == swap_block) in_block++;
+      if (swap_time + 2 < planned[c] || swap_time > planned[c] + 2)
+        $error(
+            "channel %0d: swap at %0d, its epoch in block %0d is at %0d",
+            c,
+            swap_time,
+            swap_block,
+            planned[c]
+        );
+
+      // Dumps go on at the new interval with no gap
+      previous = swap_time;
+      foreach (env.dumps[c][n]) begin
+        bit [511:0] d = env.dumps[c][n];
+        longint unsigned t = record_time(d);
+        if (t <= swap_time) continue;
+        if (t - previous + 2 < NewTcoh * Period || t - previous > NewTcoh * Period + 2)
+          $error(
+              "channel %0d: dump at %0d follows the one at %0d, %0d samples expected",
+              c,
+              t,
+              previous,
+              NewTcoh * Period
+          );
+        if (after == 0 && ((record_flags(d) >> FLAG_FIRST_OF_GEN) & 1) == 0)
+          $error("channel %0d: first dump after the swap is not first of generation", c);
+        previous = t;
+        after++;
+      end
+      if (after < 3) $error("channel %0d: %0d dumps after the swap, at least 3 expected", c, after);
+    end
+    $display("load: %0d of %0d swaps in block %0d", in_block, env.num_channels, swap_block);
+    if (in_block != env.num_channels)
+      $error("%0d swaps fell outside block %0d", env.num_channels - in_block, swap_block);
+    report_block_clocks();
+  endtask
+
+  task automatic report_block_clocks();
+    bit [31:0] data;
+    env.read_reg(RegBlockClocks, data);
+    $display("load: max block clocks %0d of 10,240 (budget 7,000)", data[29:16]);
+    if (data[29:16] == 0 || data[29:16] > BLOCK_BUDGET_CLOCKS)
+      $error(
+          "largest block takes %0d core clocks, the budget is %0d", data[29:16], BLOCK_BUDGET_CLOCKS
+      );
+  endtask
+endclass
+
+// Slow write responses with the slot committed only at its B: RING_DONE must not run ahead
+class ppy_tb_test_ring_done_order extends ppy_tb_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 3_000_000;
+  endfunction
+
+  task automatic body();
+    bit code[];
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    longint unsigned start;
+    int channels = env.num_channels < 8 ? env.num_channels : 8;
+    setup_bands();
+    env.set_ctrl(0, 1);
+    random_code(code, 1023);
+    env.load_code(9, code);
+
+    // Sixteen slots, so every slot is reused every few blocks
+    env.write_reg(RegRingCtrl, 0);
+    env.setup_ring(env.ring_base, 4);
+    env.memory.commit_at_b = 1;
+    env.memory.max_b_latency = 300;
+    env.poll_min = 4;
+    env.poll_span = 40;
+    for (int c = 0; c < channels; c++) begin
+      ppy_tb_signal signal = centred_signal(
+          code, env.fe.core_time + 3000 + 64'(rng.below(4092)), real'(rng.range(-900, 900))
+      );
+      env.fe.signals.push_back(signal);
+      env.track(c, DescFixed, signal, 9, 2, 4, 1, 120, 0, 8, start);
+    end
+
+    // A LATCH of every channel now and then adds a burst of records
+    for (int k = 0; k < 6; k++) begin
+      env.wait_samples(8 * 1024 + 64'(rng.below(1024)));
+      args = '{default: 0};
+      args[0] = 32'hffff_ffff;
+      env.command(OP_LATCH, args, ACK_OK, ack, "LATCH all");
+    end
+    env.wait_samples(4 * 1024);
+
+    $display("ring done order: %0d records read, %0d bursts, up to %0d outstanding", env.consumed,
+             env.memory.burst_count, env.memory.max_outstanding);
+    $display("ring done order: %0d of %0d RING_DONE reads found a burst's data not yet committed",
+             env.done_reads_in_flight, env.done_reads);
+    if (env.memory.max_outstanding < 4)
+      $error("at most %0d bursts were outstanding, the test needs 4", env.memory.max_outstanding);
+    if (env.done_reads_in_flight == 0)
+      $error("no RING_DONE read came while a burst's data was in flight");
+    if (env.consumed < 10 * 16)
+      $error("only %0d records read, 10 laps of the ring expected", env.consumed);
+    for (int c = 0; c < channels; c++) check_lock_average(c, 4, "ring done order");
+  endtask
+endclass
+
+// A swap on each position of the eight-sample group, and on the first sample of a block
+class ppy_tb_test_swap_wrap_group extends ppy_tb_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 3_000_000;
+  endfunction
+
+  localparam int Period = 4092;
+  localparam int LongTcoh = 3;
+
+  task automatic reconfigure(int channel, longint unsigned epoch, int tcoh, int d1, int d2,
+                             int pll_bw);
+    bit [ 31:0] args[6];
+    bit [511:0] ack;
+    while (env.fe.core_time < epoch - 2000) @(posedge env.fe_vif.clk);
+    args = '{default: 0};
+    args[0] = 32'(channel);
+    args[1] = {3'd0, 5'(d2), 3'd0, 5'(d1), 16'd0};
+    args[5] = common_word5(tcoh, pll_bw, 0, 4);
+    env.command(OP_RECFG, args, ACK_OK, ack, $sformatf(
+                "RECFG channel %0d for epoch %0d", channel, epoch));
+    if (ack != '0 && record_time(ack) >= 1024 * (epoch / 1024 + 1))
+      $error(
+          "channel %0d: RECFG acknowledged at %0d, after the block of epoch %0d",
+          channel,
+          record_time(
+              ack
+          ),
+          epoch
+      );
+  endtask
+
+  task automatic body();
+    bit code[];
+    longint unsigned start;
+    longint unsigned swap_block;
+    longint unsigned planned[8];
+    bit covered[8];
+    bit block_start_covered = 0;
+    int channels = env.num_channels < 8 ? env.num_channels : 8;
+    setup_bands();
+    env.set_ctrl(0, 1);
+    random_code(code, 1023);
+    env.load_code(9, code);
+
+    // Channel c has its epoch at group position c; channel 0 on the block's first sample
+    swap_block = env.fe.core_time / 1024 + 30;
+    for (int c = 0; c < channels; c++) begin
+      ppy_tb_signal signal;
+      planned[c] = 1024 * swap_block + 64'(129 * c);
+      signal = centred_signal(code, planned[c], real'(rng.range(-900, 900)));
+      env.fe.signals.push_back(signal);
+      env.track(c, DescFixed, signal, 9, 2, 4, 1, 120, 0, 4, start);
+    end
+
+    // First swap at an epoch that closes an interval, the second two periods into a
+    // three-period interval, which truncates it
+    fork
+      begin
+        for (int c = 0; c < channels; c++) begin
+          fork
+            automatic int channel = c;
+            begin
+              reconfigure(channel, planned[channel], LongTcoh, 3, 6, 100);
+              reconfigure(channel, planned[channel] + 2 * Period, 1, 1, 5, 120);
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+    while (env.fe.core_time < planned[channels-1] + 5 * Period) @(posedge env.fe_vif.clk);
+    env.drain(2000);
+
+    for (int c = 0; c < channels; c++) begin
+      longint unsigned times[2];
+      if (!env.swaps.exists(c) || env.swaps[c].size() != 2) begin
+        $error("channel %0d: %0d SWAP records, 2 expected", c, env.swaps.exists(c
+               ) ? env.swaps[c].size() : 0);
+        continue;
+      end
+      foreach (times[k]) times[k] = record_time(env.swaps[c][k]);
+      if (times[0] != planned[c] || times[1] != planned[c] + 2 * Period) begin
+        $error("channel %0d: swaps at %0d and %0d, epochs planned at %0d and %0d", c, times[0],
+               times[1], planned[c], planned[c] + 2 * Period);
+        continue;
+      end
+      foreach (times[k]) begin
+        covered[3'(times[k]%8)] = 1;
+        if (times[k] % 1024 == 0) block_start_covered = 1;
+      end
+      $display("channel %0d: swaps at group position %0d, block offsets %0d and %0d", c,
+               times[0] % 8, times[0] % 1024, times[1] % 1024);
+      check_swap_dumps(c, times[0], 0, 2 * Period);
+      check_swap_dumps(c, times[1], 1, Period);
+    end
+    for (int p = 1; p < 8; p++) if (!covered[p]) $error("no swap at group position %0d", p);
+    if (!block_start_covered) $error("no swap on the first sample of a block");
+  endtask
+
+  // The dump closing at the swap ends the old generation; the next one opens the new
+  function void check_swap_dumps(int channel, longint unsigned swap_time, bit truncated,
+                                 int unsigned next_spacing);
+    int at = -1;
+    foreach (env.dumps[channel][n]) if (record_time(env.dumps[channel][n]) == swap_time) at = n;
+    if (at < 0 || at + 1 >= env.dumps[channel].size()) begin
+      $error("channel %0d: no dump at the swap epoch %0d or none after it", channel, swap_time);
+      return;
+    end
+    begin
+      bit [511:0] closing = env.dumps[channel][at];
+      bit [511:0] next = env.dumps[channel][at+1];
+      int flags = record_flags(closing);
+      if (((flags >> FLAG_TRUNCATED) & 1) != truncated)
+        $error(
+            "channel %0d: dump at the swap %0d has TRUNCATED %0d, expected %0d",
+            channel,
+            swap_time,
+            (flags >> FLAG_TRUNCATED) & 1,
+            truncated
+        );
+      if (record_time(next) != swap_time + next_spacing)
+        $error(
+            "channel %0d: dump after the swap at %0d closes at %0d, expected %0d",
+            channel,
+            swap_time,
+            record_time(
+                next
+            ),
+            swap_time + next_spacing
+        );
+      if (((record_flags(next) >> FLAG_FIRST_OF_GEN) & 1) == 0)
+        $error(
+            "channel %0d: dump after the swap at %0d is not first of generation", channel, swap_time
+        );
+      if (record_generation(next) != record_generation(closing) + 1)
+        $error(
+            "channel %0d: generations %0d then %0d across the swap at %0d",
+            channel,
+            record_generation(
+                closing
+            ),
+            record_generation(
+                next
+            ),
+            swap_time
+        );
+    end
+  endfunction
+endclass
+
+// L1C pilots with a 20 ms interval; LATCHes inside both 10 ms periods of it
+class ppy_tb_test_l1c_latch_straddle extends ppy_tb_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 11_000_000;
+  endfunction
+
+  localparam int Period = 409_200;
+  localparam int Length = 10230;
+
+  task automatic latch(bit [63:0] mask, longint unsigned at, output longint unsigned pushed,
+                       output int first);
+    bit [ 31:0] args[6];
+    bit [511:0] ack;
+    while (env.fe.core_time < at) @(posedge env.fe_vif.clk);
+    args = '{default: 0};
+    args[0] = mask[31:0];
+    args[1] = {16'd0, mask[47:32]};
+    first = env.latches.size();
+    pushed = env.fe.core_time;
+    env.command(OP_LATCH, args, ACK_OK, ack, "LATCH inside a 10 ms period");
+  endtask
+
+  // State at a block start, checked against the signal as generated
+  function void check_latch(bit [511:0] record, int channel, longint unsigned pushed,
+                            int period_count, ppy_tb_signal signal);
+    longint unsigned t = record_time(record);
+    bit [63:0] code_beat = record_beat(record, 3);
+    real latched = real'(code_beat[45:32]) + real'(code_beat[31:0]) / TwoTo32;
+    real error = latched - signal.code_phase(env.fe.time_of(t));
+    if (error > Length / 2) error -= Length;
+    if (error < -Length / 2) error += Length;
+    if (record_channel(record) != channel)
+      $error("LATCH record of channel %0d, expected %0d", record_channel(record), channel);
+    if (!latch_time_ok(t, pushed)) $error("LATCH at sample %0d, pushed at %0d", t, pushed);
+    if (int'(record_beat(record, 5) & 64'hff) != period_count)
+      $error(
+          "channel %0d: LATCH at %0d has period count %0d, expected %0d",
+          channel,
+          t,
+          record_beat(
+              record, 5
+          ) & 64'hff,
+          period_count
+      );
+    if (error > 0.1 || error < -0.1)
+      $error("channel %0d: latched code phase %.4f chips from the signal", channel, error);
+    $display("channel %0d: latched at %0d, period count %0d, code phase off by %.4f chip", channel,
+             t, record_beat(record, 5) & 64'hff, error);
+  endfunction
+
+  task automatic body();
+    bit codes[2][];
+    bit overlay[];
+    ppy_tb_signal signals[2];
+    longint unsigned start;
+    longint unsigned epoch;
+    longint unsigned pushed[2];
+    int first[2];
+    int channels[2];
+    int idle;
+    setup_bands();
+    env.set_ctrl(0, 1);
+    channels[0] = rng.below(env.num_channels);
+    channels[1] = (channels[0] + 1 + rng.below(env.num_channels - 2)) % env.num_channels;
+    idle = 0;
+    while (idle == channels[0] || idle == channels[1]) idle++;
+    foreach (codes[k]) begin
+      random_code(codes[k], Length);
+      env.load_code(20 + 6 * k, codes[k]);
+    end
+    epoch = env.fe.core_time + 6000;
+    signals[0] = make_signal(codes[0], MOD_TMBOC, L1ChipRate, L1Carrier, 3.1e6, 950.0, 48.0, epoch);
+    signals[1] = make_signal(codes[1], MOD_TMBOC, L1ChipRate, L1Carrier, 3.1e6, -1720.0, 48.0,
+                             epoch + 150_000);
+    // The 20 ms interval spans two overlay bits; equal bits keep its prompt coherent
+    random_code(overlay, 1800);
+    for (int k = 1; k < 4; k++) overlay[k] = overlay[0];
+    signals[0].secondary = overlay;
+    random_code(overlay, 1800);
+    signals[1].secondary = overlay;
+    foreach (signals[k]) env.fe.signals.push_back(signals[k]);
+    env.track(channels[0], DescL1c, signals[0], 20, 2, 4, 2, 80, 0, 4, start);
+    env.track(channels[1], DescL1c, signals[1], 26, 2, 4, 1, 80, 0, 4, start);
+
+    // First LATCH half way into the interval's first period, the second half way into its
+    // second period, with one idle channel in the mask
+    latch(64'd1 << channels[0], epoch + 190_000 + 64'(rng.below(20_000)), pushed[0], first[0]);
+    latch((64'd1 << channels[0]) | (64'd1 << channels[1]) | (64'd1 << idle),
+          epoch + Period + 190_000 + 64'(rng.below(20_000)), pushed[1], first[1]);
+    wait_dumps(channels[0], 1, 4_000_000);
+    env.drain(2000);
+
+    if (env.latches.size() != 3) begin
+      $error("%0d LATCH records, 3 expected", env.latches.size());
+    end else begin
+      bit [511:0] second[2];
+      check_latch(env.latches[0], channels[0], pushed[0], 0, signals[0]);
+      second = '{env.latches[1], env.latches[2]};
+      if (record_channel(second[0]) != channels[0]) second = '{env.latches[2], env.latches[1]};
+      check_latch(second[0], channels[0], pushed[1], 1, signals[0]);
+      check_latch(second[1], channels[1], pushed[1], 0, signals[1]);
+      if (record_time(second[0]) != record_time(second[1]))
+        $error(
+            "one LATCH gave records at %0d and %0d", record_time(second[0]), record_time(second[1])
+        );
+    end
+
+    if (env.dumps.exists(channels[0]) && env.dumps[channels[0]].size() > 0) begin
+      bit [511:0] d = env.dumps[channels[0]][0];
+      if (record_time(d) != epoch + 2 * Period)
+        $error(
+            "channel %0d: first dump closes at %0d, the 20 ms interval ends at %0d",
+            channels[0],
+            record_time(
+                d
+            ),
+            epoch + 2 * Period
+        );
+    end
+    env.check_lock(channels[0], 1, "L1C across two latches");
+    env.check_lock(channels[1], 1, "L1C beside it");
+  endtask
+endclass
+
+// Pushes faster than the dispatcher drains them until one is refused
+class ppy_tb_test_queue_overflow extends ppy_tb_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 3_000_000;
+  endfunction
+
+  localparam int MaxPushes = 64;
+
+  task automatic body();
+    bit code[];
+    bit [31:0] trk[8][6];
+    bit [31:0] recfg[8][6];
+    bit [31:0] args[6];
+    bit [31:0] data;
+    bit [511:0] ack;
+    longint unsigned now;
+    int ids[$];
+    int statuses[int];
+    int refused_at = -1;
+    int level;
+    int id;
+    int channels = env.num_channels < 8 ? env.num_channels : 8;
+    setup_bands();
+    env.set_ctrl(0, 1);
+    env.write_reg(RegIrqMask, 32'h7f);
+    random_code(code, 1023);
+    env.load_code(9, code);
+
+    now = env.fe.core_time - 1;
+    for (int c = 0; c < channels; c++) begin
+      ppy_tb_signal signal = centred_signal(
+          code, env.fe.core_time + 3000 + 64'(500 * c), real'(rng.range(-900, 900))
+      );
+      env.fe.signals.push_back(signal);
+      env.trk_args(trk[c], c, DescFixed, signal, 9, 2, 4, 1, 120, 0, 8, now);
+      recfg[c] = '{default: 0};
+      recfg[c][0] = 32'(c);
+      recfg[c][1] = {3'd0, 5'd5, 3'd0, 5'd2, 16'd0};
+      recfg[c][5] = common_word5(1, 100, 0, 6);
+    end
+
+    // Every TRK makes the channel manager propagate the code phase serially, so the dispatcher
+    // falls behind pushes that come every few clocks
+    env.axil.max_delay = 0;
+    for (int k = 0; k < MaxPushes && refused_at < 0; k++) begin
+      int opcode = k < channels ? OP_TRK : OP_RECFG;
+      args = k < channels ? trk[k] : recfg[k%channels];
+      env.push(8'(opcode), args, id, 1);
+      if (id >= 0) ids.push_back(id);
+      else refused_at = k;
+    end
+    env.axil.max_delay = 3;
+    if (refused_at < 0) begin
+      $error("no push refused in %0d back-to-back pushes", MaxPushes);
+      return;
+    end
+
+    // The refusal is visible and took nothing
+    env.read_reg(RegCmdStatus, data);
+    level = int'(data[4:0]);
+    $display("queue overflow: %0d pushes accepted before the first refusal, queue level %0d",
+             refused_at, level);
+    if (refused_at < CMD_QUEUE_DEPTH + 1)
+      $error(
+          "push %0d refused, %0d must be accepted before the first refusal",
+          refused_at + 1,
+          CMD_QUEUE_DEPTH + 1
+      );
+    if (level > CMD_QUEUE_DEPTH) $error("queue level %0d above the depth", level);
+    if (int'(data[31:16]) != ids[$])
+      $error(
+          "CMD_STATUS names command %0d after the refusal, the last accepted was %0d",
+          data[31:16],
+          ids[$]
+      );
+    env.expect_reg(RegStatus, 32'(1 << StatusQueueOverflow), 32'(1 << StatusQueueOverflow));
+    env.expect_reg(RegIrqStatus, 32'(1 << IrqQueueOverflow), 32'(1 << IrqQueueOverflow));
+    if (env.core_vif.irq !== 1) $error("irq low with QUEUE_OVERFLOW raised and enabled");
+    foreach (args[a]) env.expect_reg(RegCmdArg0 + 16'(4 * a), args[a]);
+
+    // The next accepted push takes the next ID
+    do begin
+      env.core_cycles(50);
+      env.read_reg(RegCmdStatus, data);
+    end while (data[4:0] >= CMD_QUEUE_DEPTH);
+    env.push(OP_RECFG, recfg[0], id);
+    if (id >= 0) begin
+      ids.push_back(id);
+      env.expect_reg(RegCmdStatus, 32'(id) << 16, 32'hffff_0000);
+    end
+
+    // Both sticky bits clear on a write of one
+    env.write_reg(RegStatus, 32'(1 << StatusQueueOverflow));
+    env.write_reg(RegIrqStatus, 32'(1 << IrqQueueOverflow));
+    env.expect_reg(RegStatus, 0, 32'(1 << StatusQueueOverflow));
+    env.expect_reg(RegIrqStatus, 0, 32'(1 << IrqQueueOverflow));
+
+    // One ACK for each accepted push
+    foreach (ids[k]) begin
+      env.wait_ack(ids[k], ack);
+      if (ack != '0) begin
+        int status = env.ack_status(ack);
+        statuses[status] = statuses.exists(status) ? statuses[status] + 1 : 1;
+      end
+    end
+    foreach (statuses[s])
+      $display("queue overflow: %0d ACKs with status %s", statuses[s], status_name(s));
+    if (env.acks.size() != ids.size())
+      $error("%0d ACKs for %0d accepted pushes", env.acks.size(), ids.size());
+    for (int c = 0; c < channels; c++) env.running[c] = 1;
+    for (int c = 0; c < channels; c++) wait_dumps(c, 4, 1_000_000);
+    for (int c = 0; c < channels; c++) check_lock_average(c, 4, "queue overflow");
   endtask
 endclass

@@ -51,3 +51,23 @@ tb-lint:
 	verilator --lint-only -Wall --timescale 1ns/1fs -Idv/tb --top-module ppy_tb_top \
 	  $(TB_PARAMS_small) $(TB_RTL_FLAGS) $(RTL)/lint_waivers.vlt $(TB_MODEL) dv/model/model_lint.vlt dv/tb/tb_waivers.vlt \
 	  -f dv/tb/tb.f
+
+# Correlator load: the largest BLOCK_CLOCKS figure of both full-size tests against the budget
+LOAD_TESTS := all_channels_full load_recfg_full
+LOAD_BUDGET := 7000
+
+.PHONY: load
+load: $(TB_BUILD)/full/Vppy_tb_top
+	@mkdir -p $(BUILD)/load
+	@status=0; largest=0; \
+	for test in $(LOAD_TESTS); do \
+	  $(MAKE) --no-print-directory tb-$$test > $(BUILD)/load/$$test.log 2>&1 || \
+	    { echo "load: tb-$$test failed (log in $(BUILD)/load/$$test.log)"; status=1; }; \
+	  figure=$$(sed -n 's/^load: max block clocks \([0-9][0-9]*\) .*/\1/p' $(BUILD)/load/$$test.log | tail -n 1); \
+	  if [ -z "$$figure" ]; then echo "load: no BLOCK_CLOCKS figure from tb-$$test"; status=1; continue; fi; \
+	  echo "load: tb-$$test max block clocks $$figure"; \
+	  [ $$figure -gt $$largest ] && largest=$$figure; \
+	done; \
+	echo "load: max block clocks $$largest of 10,240 (budget 7,000)"; \
+	[ $$largest -gt $(LOAD_BUDGET) ] && { echo "load: over budget"; status=1; }; \
+	exit $$status
