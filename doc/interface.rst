@@ -268,7 +268,9 @@ the running interval and the generation. All latched channels refer to the
 same sample. A LATCH that finds a channel's earlier latch still waiting for
 its block leaves that latch as it is, so each channel writes one LATCH
 record for that block, and the command is still acknowledged OK. The state is the one before the latched sample is processed:
-the period count is the number of epochs since the running interval opened,
+the code chip and fraction are the code phase of the latched sample itself
+(the convention of TRK's reference sample), the period count is the number
+of epochs since the running interval opened,
 not counting an epoch at the latched sample, and the generation is the one in
 force for the sample before it. Latching does not disturb accumulation.
 
@@ -658,7 +660,7 @@ write in the same clock is served after it and returns the written value.
    * - 0x0088
      - ``BLOCK_CLOCKS``
      - RO
-     - 13:0 core clocks from the arrival of the last block to the end of its last slot, 29:16 the largest such count since the core reset
+     - 13:0 core clocks from the arrival of the last block to the end of its last slot, updated when that slot ends, 29:16 the largest such count since the core reset
    * - 0x0090
      - ``CODE_ADDR``
      - RW
