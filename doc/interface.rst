@@ -149,7 +149,10 @@ first sample of a channel is never an epoch, even at chip 0.
 At a code epoch the mask index is 0 and the secondary index increments,
 returning to 0 at the secondary length. A code epoch at which the secondary
 index returns to 0 is a secondary epoch. The secondary index is meaningful
-only once the secondary code is wiped.
+only once the secondary code is wiped. At the epoch of a swap whose shadow
+carries the restart mark or the secondary-epoch condition, the index becomes
+0 instead, and from there it counts modulo the shadow's secondary length (see
+Secondary code synchronization).
 
 Replica. A code bit *b* means the chip value 1 - 2\ *b*. The prompt replica
 bit of sample *k* is
@@ -161,7 +164,10 @@ secondary table starting at bit sec_slot × 128. The subcarrier bit sub is 0
 for BPSK. For BOC(1,1) it is f\ :sub:`k`\ [31]. For the TMBOC pilot it is
 f\ :sub:`k`\ [31] when bit m\ :sub:`k` of ``BOC_MASK`` is 0 and bit 0 of
 (12 × f\ :sub:`k`\ [31:24]) >> 8 when it is 1. The replica bit is formed
-with the wipe setting in force at its own sample.
+with the secondary code, wipe and polarity in force at its own sample, so a
+wipe that starts at a swap applies from the swap epoch's sample on. For
+example, with a wipe swap at sample 3 of a block, samples 0 to 2 take the old
+settings and samples 3 onwards the new ones.
 
 Taps. The five taps very early, early, prompt, late and very late use
 r\ :sub:`k+d2`, r\ :sub:`k+d1`, r\ :sub:`k`, r\ :sub:`k-d1` and
@@ -195,6 +201,14 @@ any interval has opened, writes no dump but still raises the generation and
 writes the SWAP record. The flags and loop settings of a dump are those in
 force before its closing epoch. The dump of a channel belongs to the block that
 contains its closing epoch.
+
+Every code epoch that closes a code period also sends the prompt I sum of
+that period to the sync unit (``corr_sync_prompt``), for every running
+channel, syncing or not. The prompt covers the same samples as the prompt
+tap's I sum of a one-period interval, and it carries the epoch's sample
+time, the channel's task number and the generation in force for the period
+it sums. The prompt of the period that ends at a swap therefore carries the
+old generation, and the next one the new generation.
 
 NCO updates
 ~~~~~~~~~~~
@@ -230,6 +244,82 @@ A secondary-epoch condition is rejected (``NOT_WIPED``) until the channel's
 secondary code is wiped. While a channel syncs, RECFG may change spacings
 and bandwidths but not tcoh (``SYNC_TCOH``).
 
+Secondary code synchronization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+SYNC hands a tracking channel to the sync unit and, once the unit has found
+the secondary code phase, wipes the code and applies the follow-on settings.
+It runs in three steps, each at an epoch of the channel.
+
+1. Restart. The accepted SYNC writes the shadow as the active settings with
+   the command's secondary slot and length, the code not wiped, and the
+   restart mark, under the next-code-epoch condition. At that swap the
+   secondary index of the period that opens is 0 and counts modulo the new
+   length from there. It is an ordinary swap: the generation increments, a
+   SWAP record names the current shadow version, and the channel is syncing
+   from the acknowledgment on. The restart does not change the shadow
+   version. A SYNC accepted between a TRK and its start block applies to the
+   new task, so its restart comes at the first code epoch of that task.
+2. Accumulation. When the swap report of the restart arrives, the manager
+   sends the sync job with the channel's task number and the new generation.
+   The job leaves the manager before the channel's next slot, which is
+   earlier than the prompt of the restart period. The job's first prompt is
+   the first one of its task that carries that generation, which is the
+   prompt of the period that opened at the restart, so the prompt of epoch
+   count *n* is the period with secondary index *n* mod Ns. Later prompts of
+   the task count whatever their generation.
+3. Wipe. A result whose task number is the channel's current one is applied
+   by writing the shadow as the active settings with the code wiped, the
+   result's polarity, the advance equal to the result's delay, and the
+   follow-on tcoh and bandwidths, under the secondary-epoch condition. The
+   qualifying epoch is the first code epoch at which (index + advance) mod Ns
+   is 0, where index is the secondary index that the epoch would get without
+   the advance. At that swap the index becomes 0, the new settings apply, and
+   the channel returns to tracking. From then on a secondary epoch is an
+   epoch at index 0, as usual. The spacings are those in force when the wipe
+   is written, so a spacing change made by RECFG during the sync stays.
+
+SYNC carries no follow-on spacings, because ARG1 holds the secondary slot,
+length and K. Its acknowledgment carries the channel and the generation in
+force before the restart.
+
+The manager takes every result in the clock it is presented
+(``mgr_sync_result_ready`` is low only during reset and in the first clock
+after it). A result is dropped unless its channel waits for the result of a
+job that has been sent and its task number is the channel's current one.
+
+The shadow is busy from the restart until its swap and from the result until
+the wipe swap. A RECFG that passes its other checks while the restart or the
+wipe is pending is rejected as ``BUSY``, so ``BUSY`` comes after
+``NOT_WIPED`` and before ``OK_REPLACED``. A RECFG accepted between the
+restart swap and the result may change spacings and bandwidths at a code
+epoch (``SYNC_TCOH`` for a different tcoh, ``NOT_WIPED`` for the
+secondary-epoch condition), and its swap raises the generation but does not
+disturb the job, because the job counts prompts by task. The wipe is then
+written once that RECFG's swap has happened. The carrier and code NCOs are
+never stepped by any of the three steps.
+
+STOP and TRK accepted on a syncing channel, in any of the three steps, end
+the sync at once. The manager sends one job with ``cancel`` set for the
+channel, ahead of any job it sends later, and drops every result that
+arrives afterwards. A TRK cancels in this way at its acknowledgment, not at
+its start block. When the restart swap has not happened yet, no job was
+sent and the cancel has no effect in the sync unit.
+
+SYNC checks, in this order: channel below ``NUM_CHANNELS``
+(``BAD_CHANNEL``), channel tracking and not syncing (``BAD_STATE``), active
+tcoh of one code period (``SYNC_TCOH``), secondary length 2 to 1,800 and
+slot × 128 + length at most 98,304 (``BAD_CODE``), K from 1 to 7
+(``BAD_CODE``), follow-on tcoh (``BAD_TCOH``, with the channel's length and
+descriptor), follow-on bandwidths against the follow-on tcoh
+(``BAD_BANDWIDTH``), and then ``BUSY`` in two cases. The first is a RECFG
+shadow still pending on the channel, which a SYNC does not replace. The
+second is a length above 128 while the spare regions are held. The manager
+holds them from the acknowledgment of a SYNC longer than 128 until its
+result reaches the manager or its cancel is sent, and counts them held
+whenever ``sync_mgr_long_busy`` is high, so it never sends a second long
+job.
+
 Start and stop
 ~~~~~~~~~~~~~~
 
@@ -254,6 +344,17 @@ means *S*\ :sub:`ref` lies in the future or more than 52 s in the past. TRK on
 a running channel re-tasks it at block *B*. Until then the old task runs and
 its records keep the old generation. TRK and STOP cancel a pending RECFG.
 
+TRK with from_acq looks up peak ARG2[17:16] of the ACQ result with tag
+ARG2[15:0] in the search's result table (see Result table and handoff), as
+the table stands when the channel manager takes the command. It then runs
+exactly as an explicit TRK with the result's code slot, length, chip,
+32-bit fraction and Doppler word, and with *S*\ :sub:`ref` equal to bits 31:0
+of the result's reference sample time. The fields ARG0[23:16], ARG1[13:0],
+ARG2[31:18], ARG3 and ARG4 are ignored. The descriptor index in ARG0[10:8]
+must name the descriptor that the ACQ used, because the handoff phase was
+worked out with that descriptor's chip rate. A TRK that names another one is
+rejected (``BAD_DESCRIPTOR``), checked right after ``TAG_NOT_FOUND``.
+
 STOP returns the channel to idle before its next slot. No record of the
 channel follows the STOP acknowledgment except records already produced.
 
@@ -267,7 +368,24 @@ code chip and fraction, secondary index, the NCO words, the period count of
 the running interval and the generation. All latched channels refer to the
 same sample. A LATCH that finds a channel's earlier latch still waiting for
 its block leaves that latch as it is, so each channel writes one LATCH
-record for that block, and the command is still acknowledged OK. The state is the one before the latched sample is processed:
+record for that block, and the command is still acknowledged OK.
+
+A channel counts as running for a LATCH when its task has started by the
+latched sample. A channel whose TRK start block lies after the latch block
+is left out, and a re-tasked channel is latched with its old task. Until the
+correlator starts block 0 after a core reset, block 0 is the next block
+whose processing has not started.
+
+For example, take LATCH commands for every channel pushed back to back, with
+four channels running, while block *b* is processed. The commands taken
+during block *b* arm a latch at block *b* + 1 for all four. A command taken
+during block *b* + 1 finds that latch still waiting on a channel that the
+correlator has not yet read in *b* + 1 and leaves it. On a channel already
+read it arms block *b* + 2. Every channel therefore writes at most one LATCH
+record per block, and a burst spread over *k* blocks gives each running
+channel *k* - 1 or *k* records, one at each block from *b* + 1 on.
+
+The state is the one before the latched sample is processed:
 the code chip and fraction are the code phase of the latched sample itself
 (the convention of TRK's reference sample), the period count is the number
 of epochs since the running interval opened,
@@ -309,7 +427,8 @@ fails gives the status.
 Commands to one channel apply in the order pushed. Commands to the search
 and commands to channels have no order between them.
 
-Argument fields common to TRK, RECFG and SYNC:
+Argument fields common to TRK, RECFG and SYNC (SYNC uses ARG1 for its own
+fields and takes no spacings):
 
 .. list-table::
    :header-rows: 1
@@ -372,7 +491,8 @@ TRK (0x03)
 
 Checks: channel below ``NUM_CHANNELS`` (``BAD_CHANNEL``); descriptor
 samples per chip not 0 (``BAD_DESCRIPTOR``); from_acq tag in the result
-table (``TAG_NOT_FOUND``); code length 1 to 16,383, slot × 2,048 + length at
+table (``TAG_NOT_FOUND``); from_acq descriptor index equal to the ACQ's
+(``BAD_DESCRIPTOR``); code length 1 to 16,383, slot × 2,048 + length at
 most 524,288 and chip below length (``BAD_CODE``); d1 ≤ d2
 (``BAD_SPACING``); tcoh at least 1 and tcoh_samples = tcoh × len × samples
 per chip at most 4,092,000 (``BAD_TCOH``); each bandwidth × tcoh_samples at
@@ -441,17 +561,29 @@ ACQ (0x01), ABORT (0x02) and SYNC (0x04)
      - as common
      - follow-on tcoh and bandwidths
 
-The search and the secondary sync are specified in the Search and Secondary
-sync sections. Both units are built and tested on their own, but this
-release of the block does not yet connect them at the top level. Until it
-does, ACQ, ABORT and SYNC are acknowledged with ``UNSUPPORTED`` and change no
-state, and TRK with from_acq is rejected with ``TAG_NOT_FOUND`` because the
-result table is empty.
+The dispatcher sends ACQ and ABORT to the search without checking them. The
+search checks them and acknowledges them as the Search section describes, so
+an accepted ACQ is acknowledged only when its capture ends, and an ACQ that
+finds the search queue full is acknowledged ``BUSY``. The dispatcher holds an
+ACQ or ABORT only while the search is still checking the previous one, which
+takes a few clocks and never depends on a running search. ACQ and ABORT
+acknowledgments carry channel 0 and generation 0, and the acknowledgment of
+an ACQ carries its tag in the detail field. SYNC goes to the channel manager
+like TRK once its channel is below ``NUM_CHANNELS`` (``BAD_CHANNEL``), and the
+manager makes the other checks listed in Secondary code synchronization.
+
+For example, when firmware pushes six ACQs and then a TRK of channel 3
+while the search is idle, the first ACQ starts at once and the next four fill
+the search queue. The sixth is acknowledged ``BUSY``, and the TRK reaches the
+channel manager some tens of clocks after its push, without waiting for any
+search. The first five ACQs are acknowledged as their captures end, in any
+order relative to the TRK's acknowledgment.
 
 An unknown opcode, including 0, is acknowledged with ``BAD_OPCODE``. The
 acknowledgment of a command that no channel executed (an unknown opcode,
-``BAD_CHANNEL``, ``BAD_DESCRIPTOR``, ``UNSUPPORTED``) carries generation 0,
-and channel ARG0[5:0] for TRK, RECFG, STOP and SYNC and 0 otherwise.
+``BAD_CHANNEL``, ``BAD_DESCRIPTOR``) carries generation 0, and channel
+ARG0[5:0] for TRK, RECFG, STOP and SYNC and 0 otherwise. Status 0x20 is
+reserved and not produced.
 
 Records and the ring
 --------------------
@@ -487,10 +619,15 @@ Every record is 64 bytes, written as one burst of eight 64-bit beats.
      - payload
 
 Sequence numbers count every record accepted into the record FIFO, from 0
-after a core reset. Records of one source keep their order. Records of
-different sources (command acknowledgments, dumps, loop updates, swaps,
-latches) have no order between them. A dropped record takes no sequence
-number.
+after a core reset. The host takes records from six sources in round-robin
+order, at most one record a clock: command acknowledgments, the channel manager
+(swaps), the correlator (latches), the loops (dumps and updates), the search
+and the sync unit. Acknowledgments from the dispatcher, the channel manager
+and the search share the first source, again in round-robin order. Records
+of one source keep their order, and records of different sources have no
+order between them. A dropped record takes no sequence number. No record or
+acknowledgment is taken from a unit while ``core_rst_n`` is low or in the
+first clock after it rises.
 
 .. list-table::
    :header-rows: 1
@@ -500,7 +637,7 @@ number.
      - Payload
    * - ACK (0x01)
      - sample time when acknowledged
-     - beat 2: cmd ID 15:0, opcode 23:16, status 31:24, detail 47:32 (0 in this release); beat 3: start block 37:0 (TRK accepted, else 0)
+     - beat 2: cmd ID 15:0, opcode 23:16, status 31:24, detail 47:32 (the tag for ACQ, else 0); beat 3: start block 37:0 (TRK accepted, else 0)
    * - DUMP (0x02)
      - closing epoch
      - beats 2 to 6: very early, early, prompt, late, very late, each I in 31:0 and Q in 63:32; beat 7: carrier word 31:0, code rate 63:32
@@ -516,6 +653,12 @@ number.
    * - OVERFLOW (0x06)
      - when written
      - beat 2: records dropped since the previous overflow record
+   * - ACQ (0x07)
+     - S0 of the snapshot
+     - peaks, noise sum, tag and counts (Search, Record)
+   * - SYNC (0x08)
+     - epoch of the job's first prompt
+     - delay, polarity, task number and peaks (Secondary sync, Results)
 
 UPDATE records are written only when ``CTRL.UPDATE_RECORDS`` is set. The
 loops write the DUMP record and, unless the dump is truncated, the UPDATE
@@ -711,6 +854,17 @@ secondary word *s* × 2 + *j* / 64.
 the same cycle as the clearing write leaves the bit set. ``irq`` follows
 its status bits one clock later.
 
+``ACQ_DONE`` is set when the search presents the REC_ACQ record of a
+finished ACQ to the host, also for a search stopped by ABORT or a sample gap.
+``SYNC_DONE`` is set in the clock after a SYNC record is taken from the sync
+unit, whether it enters the record FIFO or is dropped. Both records reach the
+ring some clocks after their event, so firmware that handles the interrupt
+reads ``RING_DONE`` until the record is there. ``CMD_REJECTED`` is set for
+every acknowledgment whose status is neither ``OK`` nor ``OK_REPLACED``,
+which includes an ACQ acknowledged ``BUSY``, ``ABORTED`` or
+``CAPTURE_ERROR``. ``STATUS.SNAPSHOT_VALID`` is set while the search holds a
+valid snapshot (see Capture and the snapshot).
+
 Snapshot writer
 ---------------
 
@@ -769,17 +923,22 @@ length, *n*\ :sub:`inp` the descriptor's input samples per chip and
 
 The search checks an ACQ when it arrives, in this order, and the first check
 that fails gives the acknowledgment status. A rejected ACQ changes no state.
+Code 3 of spc or fold names no value, so *s* and *L* are undefined for it and
+it is refused before any check that uses them. For example, spc code 3 on a
+descriptor with 40 input samples a chip gives ``BAD_SEARCH``.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Status
+   * - spc and fold codes are not 3
+     - ``BAD_SEARCH``
    * - *n*\ :sub:`inp` is not 0 and is a multiple of *s*
      - ``BAD_DESCRIPTOR``
    * - len is 1 to 16,383 and slot × 2,048 + len is at most 524,288
      - ``BAD_CODE``
-   * - spc and fold codes are not 3, *L* divides len, bins and nnc are not 0, sideband mode has *s* = 4, an enabled window has a start below len and a length of 1 to len / *L*
+   * - *L* divides len, bins and nnc are not 0, sideband mode has *s* = 4, an enabled window has a start below len and a length of 1 to len / *L*
      - ``BAD_SEARCH``
    * - tcoh is not 0 and *T* is at least ``NL`` + 64
      - ``BAD_TCOH``
@@ -861,16 +1020,26 @@ bit 31 of Φ\ :sub:`j` is set, and +1 otherwise. TMBOC is searched with the
 BOC(1,1) replica.
 
 Lane *l* correlates snapshot sample *k* with *r*\ [*k* + *l*] of its stream,
-so lane *l* tests the code phase Φ\ :sub:`l` at sample 0.
+so lane *l* tests the code phase Φ\ :sub:`l` at the centre of sample 0.
 
 Main passes
 ~~~~~~~~~~~
 
 The main passes run bin by bin, and within a bin group *g* = 0 to
 *G*\ :sub:`b` - 1. The first group of every bin starts its stream at chip
-*p*\ :sub:`0` / *s* with fraction 0 and rate *R*\ :sub:`b` (the rate of
-dop\ :sub:`b`). Group *g* + 1 continues the stream of group *g*, so its lane
-*l* has replica index *g* × *W*\ :sub:`p` + *l*.
+*p*\ :sub:`0` / *s* with fraction 2\ :sup:`31` / *s* and rate
+*R*\ :sub:`b` (the rate of dop\ :sub:`b`). Group *g* + 1 continues the
+stream of group *g*, so its lane *l* has replica index
+*g* × *W*\ :sub:`p` + *l*.
+
+The start fraction is half a lane. A snapshot sample spans 1 / *s* chip, and
+the replica takes the chip at Φ\ :sub:`j`, so with the stream on a chip edge
+a code Doppler of either sign would move Φ\ :sub:`j` just above or just below
+the edge and the chip picked for a whole sample would change with it. Half a
+lane in, Φ\ :sub:`j` stays in the middle of its sample, and Φ of the best lane
+is within half a lane (1 / (2\ *s*) chip) of the signal phase at the centre
+of snapshot sample 0, apart from noise. For example, at *s* = 2 and
+*p*\ :sub:`0` = 0, lane 3 starts at chip 1 with fraction 0xC000_0000.
 
 Lane *l* of group *g* holds the folded phase
 (*p*\ :sub:`0` + *g* × *W*\ :sub:`p` + *l*) mod *P*\ :sub:`f` and is a cell
@@ -984,11 +1153,24 @@ post-pass its replica preload of ``NL`` / *L* or ``NL`` / 16 values and its
 drain through the power unit (about ``NL`` clocks). The cycle count in the
 record counts core clocks from the start of the first pass to the record.
 
-The requirements' pass formula counts the main passes only. For the measured
-search (``NL`` = 512, 1,023-chip code, *s* = 2, *L* = 1, 21 bins, so 84 main
-passes and one refinement pass), ``make search-targets`` reports a lane
-utilization of 99.90% and 175,680 cycles, which is 2.22% above the formula's
-171,864.
+The requirements' pass formula counts the main passes only, *N* × bins ×
+*G*\ :sub:`b`, and the post-passes must fit inside its 3%. For the measured
+search (``NL`` = 512, 1,023-chip code, *s* = 2, *L* = 1, 21 bins, four held
+peaks, so 84 main passes and one refinement pass) ``make search-targets``
+gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+   * - lane utilization
+     - 99.90%
+     - at least 95%
+   * - cycles (record resolution 64) against *N* × 84 = 171,864
+     - 175,680, +2.22%
+     - within 3%
 
 Record
 ~~~~~~
@@ -1040,6 +1222,21 @@ stopped early and flag 2 (gap) when a sample gap stopped it.
 The value field takes *e* = max(0, bit length of *S* - 11) and the mantissa
 *S* >> *e*, so it keeps 11 significant bits of a 32-bit value.
 
+Lane clock and reset
+~~~~~~~~~~~~~~~~~~~~
+
+The lane array runs on a gated copy of the core clock. The gate opens when
+an ACQ leaves the queue and closes when the search is idle again, after the
+ACQ's record or, for an ACQ that ends without one, its acknowledgment. While the search is idle the
+gated clock has no edges, and a search gives it at least *N* edges for every
+pass.
+
+A core reset returns the search to idle. In the first clock after
+``core_rst_n`` rises the queue is empty, the command port is ready, no
+acknowledgment or record is pending, the snapshot is invalid and no replica
+preload, pass or post-pass is left over. A command or handoff lookup in that
+clock is served normally.
+
 Result table and handoff
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1064,8 +1261,10 @@ reads:
      - the refined Doppler word
 
 The correction moves the phase from the centre of the first snapshot
-sample, which sums input samples S0 to S0 + *D* - 1, to S0. A lookup of a
-missing tag or an invalid peak returns not found.
+sample, which sums input samples S0 to S0 + *D* - 1, to S0, so the handoff
+phase is within 1 / (2\ *s*) chip of the signal, apart from noise and the
+residual Doppler error. A lookup of a missing tag or an invalid peak returns
+not found.
 
 Secondary sync
 --------------
@@ -1082,8 +1281,18 @@ Jobs
 ~~~~
 
 The channel manager sends one job per SYNC. A job names the channel *c*,
-the channel's task number *t*, the secondary slot, the length Ns (2 to
-1,800) and K (1 to 7). A job with ``cancel`` set ends the channel's job.
+the channel's task number *t*, the generation *g* that the restart swap
+gave the channel, the secondary slot, the length Ns (2 to 1,800) and K (1 to
+7). A job with ``cancel`` set ends the channel's job.
+
+A job counts the prompts of channel *c* and task *t*. Its first prompt is the
+first of them whose ``generation`` is *g*, and prompts of the task with any
+other generation before it are ignored. Once the first prompt is counted,
+later prompts of the task count whatever their generation, so a swap during
+accumulation (a RECFG of the bandwidths, for example) does not disturb the
+job. For example, a job with *g* = 0x0101 that sees prompts of its task with
+generations 0x0100, 0x0101, 0x0102 and 0x0100 ignores the first and counts
+the other three as epoch counts 0, 1 and 2.
 
 .. list-table::
    :header-rows: 1
@@ -1091,7 +1300,7 @@ the channel's task number *t*, the secondary slot, the length Ns (2 to
    * - Case
      - Outcome
    * - start, channel has no job
-     - the job starts with the channel's next prompt of task *t*
+     - the job starts with the channel's next prompt of task *t* and generation *g*
    * - start, channel has a job
      - the old job ends without a result and the new one starts
    * - cancel, channel has a job
@@ -1102,10 +1311,11 @@ the channel's task number *t*, the secondary slot, the length Ns (2 to
      - the manager must not send it, and the unit drops it and the checker reports it
 
 A job is accepted in the clock where ``mgr_sync_job_valid`` and
-``sync_mgr_job_ready`` are both high. The job counts prompts that reach the
-port in the same clock or later, so a prompt that arrives together with the
-job is the job's first. ``sync_mgr_job_ready`` is low during reset and in the
-first clock after it, and high otherwise.
+``sync_mgr_job_ready`` are both high. The job takes prompts that reach the
+port in the same clock or later, so a prompt of task *t* and generation *g*
+that arrives together with the job is the job's first.
+``sync_mgr_job_ready`` is low during reset and in the first clock after it,
+and high otherwise.
 
 A job with Ns up to 128 uses pool region *c*. A longer job uses the 16 spare
 regions, and ``sync_mgr_long_busy`` is high from the clock after such a job
@@ -1146,7 +1356,8 @@ and returning to 0 at Ns. Entries are s19::
 so no clearing pass is needed and K ≤ 7 scaled prompts always fit
 (7 × 32,768 < 2\ :sup:`18`). The job's last prompt is count K × Ns - 1.
 Prompts of other channels, of channels without a job and of other tasks are
-ignored, and a job whose channel changes task waits until it is cancelled.
+ignored, as are prompts before the first as described under Jobs. A job
+whose channel changes task waits until it is cancelled.
 
 Entry *j* of a job is pool word *c* × 128 + *j* for Ns up to 128 and
 ``NUM_CHANNELS`` × 128 + *j* for longer codes. The pool is one ppy_ram_1p of
@@ -1230,8 +1441,8 @@ cancel, and the manager drops it by its task number.
    * - ``second_peak``
      - second-largest \|R\| over all other delays, u30 in 32 bits
 
-The SYNC record (type 0x08) carries the channel, generation 0 and flags 0.
-The sync unit does not know the channel's generation, and the manager matches
+The SYNC record (type 0x08) carries the channel, generation 0 and flags 0,
+because the generation can change while a job runs and the manager matches
 results by task number. The sequence number is filled in by the host.
 
 .. list-table::
@@ -1673,8 +1884,9 @@ update from the start of the next interval, and takes Bn·T as
 ½ Σ (p\ :sub:`k` / 0.4)\ :sup:`2`, where p\ :sub:`k` is the mean NCO phase
 offset in interval *k*. The impulse is large so that the truncation of the
 NCO words stays small against the response. The Bn·T = 0.01 point uses
-10 Hz at T = 1 ms, and the others use T = 20 ms. The figures below are from
-``make loops-unit``.
+10 Hz at T = 1 ms, and the others use T = 20 ms. The noise bandwidth and
+carrier word figures below are from ``make test-loops``, and the variance
+figures from ``make pll-variance``.
 
 .. list-table::
    :header-rows: 1
@@ -1693,4 +1905,34 @@ NCO words stays small against the response. The Bn·T = 0.01 point uses
      - 18 LSB
    * - PLL phase-error variance, wiped pilot, T = 20 ms, 10 Hz, 25 and 30 dB-Hz
      - within 15% of (Bn / (C/N0)) · (1 + 1 / (2 · T · C/N0))
-     - not yet measured
+     - 7 of 8 points within the target, see below
+
+The variance run closes the loop for 20,250 updates, of which the first 250
+are dropped, at each of eight points: 25 and 30 dB-Hz, a Doppler rate of 0 or -1 Hz/s, and the code either
+tracked by a 2 Hz DLL or held aligned. The ratios of measured variance to the
+formula are below. The point at 25 dB-Hz with no Doppler rate and the DLL
+closed misses the target. It is a known issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - C/N0
+     - Doppler rate
+     - DLL 2 Hz
+     - code held
+   * - 25 dB-Hz
+     - 0
+     - 1.217
+     - 1.079
+   * - 25 dB-Hz
+     - -1 Hz/s
+     - 1.130
+     - 1.038
+   * - 30 dB-Hz
+     - 0
+     - 1.059
+     - 0.989
+   * - 30 dB-Hz
+     - -1 Hz/s
+     - 1.085
+     - 1.000

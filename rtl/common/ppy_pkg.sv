@@ -207,6 +207,8 @@ package ppy_pkg;
     logic [FREQ_W-1:0]           code_rate;
     logic [FREQ_W-1:0]           carrier_freq;
     chan_settings_t              shadow;
+    logic                        shadow_sec_restart;
+    logic [SEC_LEN_W-1:0]        shadow_sec_advance;
     logic [SHADOW_VERSION_W-1:0] shadow_version;
     logic                        shadow_at_sec_epoch;
     logic                        shadow_pending;
@@ -261,6 +263,7 @@ package ppy_pkg;
   typedef struct packed {
     logic signed [ACC_W-1:0] prompt_i;
     sample_time_t            epoch_time;
+    generation_t             generation;
     task_t                   task_id;
     channel_t                channel;
   } epoch_prompt_t;
@@ -270,6 +273,7 @@ package ppy_pkg;
     logic [2:0]            k_periods;
     logic [SEC_LEN_W-1:0]  sec_len;
     logic [SEC_SLOT_W-1:0] sec_slot;
+    generation_t           generation;
     task_t                 task_id;
     channel_t              channel;
     logic                  cancel;
@@ -317,6 +321,8 @@ package ppy_pkg;
 
   // Correlator to code memory, one group of eight samples a clock
   typedef struct packed {
+    logic                                        sec_polarity;
+    logic                                        sec_wipe;
     logic [SAMPLES_PER_WORD-1:0]                 wrap_mask;
     logic [SEC_LEN_W-1:0]                        sec_index_next;
     logic [SEC_LEN_W-1:0]                        sec_index;
@@ -331,6 +337,17 @@ package ppy_pkg;
     logic [CHIP_W-1:0]    chip;
     code_cfg_t            cfg;
   } code_prime_t;
+
+  // What TRK takes from an ACQ result
+  typedef struct packed {
+    sample_time_t           ref_time;
+    logic [CODE_SLOT_W-1:0] code_slot;
+    logic [CHIP_W-1:0]      code_len;
+    logic [DESC_W-1:0]      desc_index;
+    logic [CHIP_W-1:0]      chip;
+    logic [CODE_FRAC_W-1:0] frac;
+    logic [FREQ_W-1:0]      doppler;
+  } acq_handoff_t;
 
   // Host to code memory table writes
   typedef struct packed {
