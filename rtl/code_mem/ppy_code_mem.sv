@@ -5,7 +5,8 @@
 // priority. There are two streamer sets: a prime loads the idle set while the
 // running slot streams from the other, and the group marked as a slot start
 // switches to it. Every group is looked up in the clock it arrives and its
-// replica leaves CODE_LATENCY clocks later, without stalls.
+// replica leaves CODE_LATENCY clocks later, without stalls. No ready depends
+// on a valid in the same clock, and the host write ready is a register.
 module ppy_code_mem
   import ppy_pkg::*;
 (
@@ -59,65 +60,68 @@ module ppy_code_mem
   localparam int SECONDARY_HOST = 2;
 
   typedef struct packed {
-    modulation_e modulation;
-    logic        sec_wipe;
-    logic        sec_polarity;
-  } set_cfg_t;
+    logic sec_wipe;
+    logic sec_polarity;
+  } wipe_cfg_t;
 
-  logic                                                   ports_open_q;
+  logic                                                      ports_open_q;
 
-  logic                                                   group_valid_s0;
-  logic                                                   group_start_s0;
-  logic                                                   group_set_s0;
-  logic                                                   prime_set;
-  logic                                                   active_set_q;
-  logic                                                   primed_set_q;
-  set_cfg_t [         NUM_SETS-1:0]                       set_cfg_q;
+  logic                                                      group_valid_s0;
+  logic                                                      group_start_s0;
+  logic                                                      group_set_s0;
+  logic                                                      prime_set;
+  logic                                                      active_set_q;
+  logic                                                      primed_set_q;
+  modulation_e [         NUM_SETS-1:0]                       set_modulation_q;
+  wipe_cfg_t   [         NUM_SETS-1:0]                       set_wipe_q;
 
-  logic     [         NUM_SETS-1:0]                       set_prime;
-  logic     [         NUM_SETS-1:0]                       set_retire;
-  logic     [         NUM_SETS-1:0]                       set_step;
-  logic     [         NUM_SETS-1:0][SAMPLES_PER_WORD-1:0] set_code_bits;
-  logic     [         NUM_SETS-1:0][     SEC_LOOKUPS-1:0] set_sec_bits;
+  logic        [         NUM_SETS-1:0]                       set_prime;
+  logic        [         NUM_SETS-1:0]                       set_retire;
+  logic        [         NUM_SETS-1:0]                       set_step;
+  logic        [         NUM_SETS-1:0][SAMPLES_PER_WORD-1:0] set_code_bits;
+  logic        [         NUM_SETS-1:0][     SEC_LOOKUPS-1:0] set_sec_bits;
 
-  logic     [      SEC_LOOKUPS-1:0]                       sec_use_s0;
-  logic     [      SEC_LOOKUPS-1:0][       SEC_LEN_W-1:0] sec_position_s0;
-  logic     [        SEC_LEN_W-1:0]                       sec_end_s0;
-  logic     [ SAMPLES_PER_WORD-1:0]                       code_bits_s0;
-  logic     [      SEC_LOOKUPS-1:0]                       sec_bits_s0;
-  logic     [ SAMPLES_PER_WORD-1:0]                       mask_bits_s0;
-  set_cfg_t                                               cfg_s0;
+  logic        [      SEC_LOOKUPS-1:0]                       sec_use_s0;
+  logic        [      SEC_LOOKUPS-1:0][       SEC_LEN_W-1:0] sec_position_s0;
+  logic        [        SEC_LEN_W-1:0]                       sec_end_s0;
+  logic        [ SAMPLES_PER_WORD-1:0]                       code_bits_s0;
+  logic        [      SEC_LOOKUPS-1:0]                       sec_bits_s0;
+  logic        [ SAMPLES_PER_WORD-1:0]                       mask_bits_s0;
+  modulation_e                                               modulation_s0;
+  wipe_cfg_t                                                 wipe_before_s0;
+  wipe_cfg_t                                                 wipe_after_s0;
 
   // Primary table port
-  logic     [         NUM_SETS-1:0]                       primary_set_request;
-  logic     [         NUM_SETS-1:0][  PRIMARY_ADDR_W-1:0] primary_set_addr;
-  logic     [         NUM_SETS-1:0]                       primary_set_grant;
-  logic                                                   primary_corr_set;
-  logic     [  PRIMARY_CLIENTS-1:0]                       primary_request;
-  logic     [  PRIMARY_CLIENTS-1:0]                       primary_grant;
-  logic                                                   primary_en;
-  logic                                                   primary_we;
-  logic     [   PRIMARY_ADDR_W-1:0]                       primary_addr;
-  logic     [           WORD_W-1:0]                       primary_rdata;
+  logic        [         NUM_SETS-1:0]                       primary_set_request;
+  logic        [         NUM_SETS-1:0][  PRIMARY_ADDR_W-1:0] primary_set_addr;
+  logic        [         NUM_SETS-1:0]                       primary_set_grant;
+  logic                                                      primary_corr_set;
+  logic        [  PRIMARY_CLIENTS-1:0]                       primary_request;
+  logic        [  PRIMARY_CLIENTS-1:0]                       primary_grant;
+  logic                                                      primary_en;
+  logic                                                      primary_we;
+  logic        [   PRIMARY_ADDR_W-1:0]                       primary_addr;
+  logic        [           WORD_W-1:0]                       primary_rdata;
 
   // Secondary table port
-  logic     [         NUM_SETS-1:0]                       secondary_set_request;
-  logic     [         NUM_SETS-1:0][SECONDARY_ADDR_W-1:0] secondary_set_addr;
-  logic     [         NUM_SETS-1:0]                       secondary_set_grant;
-  logic                                                   secondary_corr_set;
-  logic     [SECONDARY_CLIENTS-1:0]                       secondary_request;
-  logic     [SECONDARY_CLIENTS-1:0]                       secondary_grant;
-  logic                                                   secondary_en;
-  logic                                                   secondary_we;
-  logic     [ SECONDARY_ADDR_W-1:0]                       secondary_addr;
-  logic                                                   secondary_in_range;
-  logic     [           WORD_W-1:0]                       secondary_rdata;
+  logic        [         NUM_SETS-1:0]                       secondary_set_request;
+  logic        [         NUM_SETS-1:0][SECONDARY_ADDR_W-1:0] secondary_set_addr;
+  logic        [         NUM_SETS-1:0]                       secondary_set_grant;
+  logic                                                      secondary_corr_set;
+  logic        [SECONDARY_CLIENTS-1:0]                       secondary_request;
+  logic        [SECONDARY_CLIENTS-1:0]                       secondary_grant;
+  logic                                                      secondary_en;
+  logic                                                      secondary_we;
+  logic        [ SECONDARY_ADDR_W-1:0]                       secondary_addr;
+  logic                                                      secondary_in_range;
+  logic        [           WORD_W-1:0]                       secondary_rdata;
 
-  logic                                                   host_secondary_high;
-  logic                                                   sync_in_range;
-  logic                                                   sync_return_q;
-  logic                                                   sync_zero_q;
-  logic                                                   search_return_q;
+  logic                                                      host_secondary_high;
+  logic                                                      sync_in_range;
+  logic                                                      sync_return_q;
+  logic                                                      sync_zero_q;
+  logic                                                      search_return_q;
+  logic                                                      host_write_done_q;
 
   // Ports stay closed until the first clock after reset.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -144,20 +148,31 @@ module ppy_code_mem
     end
   end
 
+  // A wipe can start at a swap epoch inside the slot, so the secondary code
+  // streams whenever the slot has one, wiped or not.
+  logic sec_stream;
+
+  assign sec_stream = corr_code_prime.cfg.sec_len != '0;
+
   for (genvar set = 0; set < NUM_SETS; set++) begin : g_set
     assign set_prime[set]  = corr_code_prime_valid && (prime_set == 1'(set));
     assign set_retire[set] = group_start_s0 && (primed_set_q != 1'(set));
     assign set_step[set]   = group_valid_s0 && (group_set_s0 == 1'(set));
 
+    // The wipe setting of the set's last group, for the part of the next
+    // group before its epoch. A prime starts it at the slot's opening setting.
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
-        set_cfg_q[set] <= '{modulation: MOD_BPSK, sec_wipe: 1'b0, sec_polarity: 1'b0};
+        set_modulation_q[set] <= MOD_BPSK;
+        set_wipe_q[set] <= '0;
       end else if (set_prime[set]) begin
-        set_cfg_q[set] <= '{
-            modulation: corr_code_prime.cfg.modulation,
+        set_modulation_q[set] <= corr_code_prime.cfg.modulation;
+        set_wipe_q[set] <= '{
             sec_wipe: corr_code_prime.cfg.sec_wipe,
             sec_polarity: corr_code_prime.cfg.sec_polarity
         };
+      end else if (set_step[set]) begin
+        set_wipe_q[set] <= wipe_after_s0;
       end
     end
 
@@ -192,7 +207,7 @@ module ppy_code_mem
         .clk              (core_clk),
         .rst_n            (core_rst_n),
         .prime_valid      (set_prime[set]),
-        .prime_enable     (corr_code_prime.cfg.sec_wipe),
+        .prime_enable     (sec_stream),
         .prime_base       ({corr_code_prime.cfg.sec_slot, 1'b0}),
         .prime_position   (corr_code_prime.sec_index),
         .retire           (set_retire[set]),
@@ -219,27 +234,38 @@ module ppy_code_mem
   // Group lookup results
   assign code_bits_s0 = set_code_bits[group_set_s0];
   assign sec_bits_s0 = set_sec_bits[group_set_s0];
-  assign cfg_s0 = set_cfg_q[group_set_s0];
+  assign modulation_s0 = set_modulation_q[group_set_s0];
+
+  // Wipe settings of the group. A group whose epoch lies after its first
+  // sample takes the previous group's setting up to the epoch.
+  assign wipe_after_s0 = '{
+          sec_wipe: corr_code_group.sec_wipe,
+          sec_polarity: corr_code_group.sec_polarity
+      };
+  assign wipe_before_s0 = corr_code_group.wrap_mask[SAMPLES_PER_WORD-1] ?
+      set_wipe_q[group_set_s0] : wipe_after_s0;
 
   for (genvar n = 0; n < SAMPLES_PER_WORD; n++) begin : g_mask
     assign mask_bits_s0[n] = 1'(host_code_boc_mask >> corr_code_group.mask_index[n]);
   end
 
   ppy_code_replica u_replica (
-      .clk            (core_clk),
-      .rst_n          (core_rst_n),
-      .group_valid_s0 (group_valid_s0),
-      .code_bits_s0   (code_bits_s0),
-      .sec_before_s0  (sec_bits_s0[SEC_BEFORE]),
-      .sec_after_s0   (sec_bits_s0[SEC_AFTER]),
-      .wrap_mask_s0   (corr_code_group.wrap_mask),
-      .frac_s0        (corr_code_group.frac),
-      .mask_bits_s0   (mask_bits_s0),
-      .modulation_s0  (cfg_s0.modulation),
-      .sec_wipe_s0    (cfg_s0.sec_wipe),
-      .sec_polarity_s0(cfg_s0.sec_polarity),
-      .replica_valid  (code_corr_replica_valid),
-      .replica        (code_corr_replica)
+      .clk               (core_clk),
+      .rst_n             (core_rst_n),
+      .group_valid_s0    (group_valid_s0),
+      .code_bits_s0      (code_bits_s0),
+      .sec_before_s0     (sec_bits_s0[SEC_BEFORE]),
+      .sec_after_s0      (sec_bits_s0[SEC_AFTER]),
+      .wrap_mask_s0      (corr_code_group.wrap_mask),
+      .frac_s0           (corr_code_group.frac),
+      .mask_bits_s0      (mask_bits_s0),
+      .modulation_s0     (modulation_s0),
+      .wipe_before_s0    (wipe_before_s0.sec_wipe),
+      .polarity_before_s0(wipe_before_s0.sec_polarity),
+      .wipe_after_s0     (wipe_after_s0.sec_wipe),
+      .polarity_after_s0 (wipe_after_s0.sec_polarity),
+      .replica_valid     (code_corr_replica_valid),
+      .replica           (code_corr_replica)
   );
 
   // Primary arbitration. The set being primed goes first because its
@@ -249,7 +275,7 @@ module ppy_code_mem
 
   assign primary_request[PRIMARY_CORR] = |primary_set_request;
   assign primary_request[PRIMARY_SEARCH] = ports_open_q && search_code_read_valid;
-  assign primary_request[PRIMARY_HOST]   = ports_open_q && host_code_write_valid &&
+  assign primary_request[PRIMARY_HOST] = ports_open_q && host_code_write_valid && !host_write_done_q &&
       !host_code_write.secondary;
 
   ppy_code_arbiter #(
@@ -289,7 +315,7 @@ module ppy_code_mem
   assign secondary_request[SECONDARY_CORR] = |secondary_set_request;
   assign secondary_request[SECONDARY_SYNC] = ports_open_q && sync_code_read_valid;
   assign secondary_request[SECONDARY_HOST] = ports_open_q && host_code_write_valid &&
-      host_code_write.secondary;
+      !host_write_done_q && host_code_write.secondary;
 
   ppy_code_arbiter #(
       .NUM_CLIENTS(SECONDARY_CLIENTS)
@@ -332,11 +358,18 @@ module ppy_code_mem
       .rdata(secondary_rdata)
   );
 
-  // Handshakes and sync read return
-  assign code_host_write_ready = host_code_write.secondary ?
-      secondary_grant[SECONDARY_HOST] : primary_grant[PRIMARY_HOST];
-  assign code_sync_read_ready = secondary_grant[SECONDARY_SYNC];
-  assign code_search_read_ready = primary_grant[PRIMARY_SEARCH];
+  // Handshakes. A read port is ready whenever the correlator leaves its
+  // table free. A host write goes into the table in the clock it is granted
+  // and is acknowledged from a register in the next clock, so the write
+  // ready never waits on the read valids.
+  assign code_search_read_ready = ports_open_q && !primary_request[PRIMARY_CORR];
+  assign code_sync_read_ready   = ports_open_q && !secondary_request[SECONDARY_CORR];
+  assign code_host_write_ready  = host_write_done_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) host_write_done_q <= 1'b0;
+    else host_write_done_q <= primary_grant[PRIMARY_HOST] || secondary_grant[SECONDARY_HOST];
+  end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -356,7 +389,7 @@ module ppy_code_mem
   assign code_search_read_data_valid = search_return_q;
   assign code_search_read_data       = primary_rdata;
 
-  assign code_sync_read_data_valid = sync_return_q;
-  assign code_sync_read_data       = sync_zero_q ? '0 : secondary_rdata;
+  assign code_sync_read_data_valid   = sync_return_q;
+  assign code_sync_read_data         = sync_zero_q ? '0 : secondary_rdata;
 
 endmodule

@@ -92,6 +92,31 @@ module ppy_code_mem_checker
       secondary_request[0] |-> secondary_grant[0])
   else $error("correlator secondary read delayed");
 
+  // Fixed priority, and a table never idles while a client waits
+  for (genvar client = 1; client < PRIMARY_CLIENTS; client++) begin : g_primary_order
+    a_primary_priority :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        primary_grant[client] |-> primary_request[client-1:0] == '0)
+    else $error("primary table granted past a client ahead of it");
+  end
+
+  for (genvar client = 1; client < SECONDARY_CLIENTS; client++) begin : g_secondary_order
+    a_secondary_priority :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        secondary_grant[client] |-> secondary_request[client-1:0] == '0)
+    else $error("secondary table granted past a client ahead of it");
+  end
+
+  a_primary_work_conserving :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      primary_request != '0 |-> primary_grant != '0)
+  else $error("primary table idle with a request waiting");
+
+  a_secondary_work_conserving :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      secondary_request != '0 |-> secondary_grant != '0)
+  else $error("secondary table idle with a request waiting");
+
   // Correlator protocol
   a_start_after_prime :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
@@ -112,7 +137,7 @@ module ppy_code_mem_checker
 
   a_prime_in_secondary :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      corr_code_prime_valid && corr_code_prime.cfg.sec_wipe |->
+      corr_code_prime_valid && corr_code_prime.cfg.sec_len != '0 |->
       corr_code_prime.sec_index < corr_code_prime.cfg.sec_len &&
       32'(corr_code_prime.cfg.sec_slot) * SECONDARY_SLOT_BITS +
       32'(corr_code_prime.cfg.sec_len) <= SEC_TABLE_BITS)

@@ -18,8 +18,10 @@ module ppy_code_replica
     input logic        [SAMPLES_PER_WORD-1:0][FRAC_TAP_W-1:0] frac_s0,
     input logic        [SAMPLES_PER_WORD-1:0]                 mask_bits_s0,
     input modulation_e                                        modulation_s0,
-    input logic                                               sec_wipe_s0,
-    input logic                                               sec_polarity_s0,
+    input logic                                               wipe_before_s0,
+    input logic                                               polarity_before_s0,
+    input logic                                               wipe_after_s0,
+    input logic                                               polarity_after_s0,
 
     output logic                        replica_valid,
     output logic [SAMPLES_PER_WORD-1:0] replica
@@ -35,8 +37,10 @@ module ppy_code_replica
   logic        [SAMPLES_PER_WORD-1:0][FRAC_TAP_W-1:0] frac_s1;
   logic        [SAMPLES_PER_WORD-1:0]                 mask_bits_s1;
   modulation_e                                        modulation_s1;
-  logic                                               sec_wipe_s1;
-  logic                                               sec_polarity_s1;
+  logic                                               wipe_before_s1;
+  logic                                               polarity_before_s1;
+  logic                                               wipe_after_s1;
+  logic                                               polarity_after_s1;
 
   logic        [SAMPLES_PER_WORD-1:0]                 subcarrier_s1;
   logic        [SAMPLES_PER_WORD-1:0]                 secondary_s1;
@@ -54,15 +58,17 @@ module ppy_code_replica
 
   always_ff @(posedge clk) begin
     if (group_valid_s0) begin
-      code_bits_s1    <= code_bits_s0;
-      sec_before_s1   <= sec_before_s0;
-      sec_after_s1    <= sec_after_s0;
-      wrap_mask_s1    <= wrap_mask_s0;
-      frac_s1         <= frac_s0;
-      mask_bits_s1    <= mask_bits_s0;
-      modulation_s1   <= modulation_s0;
-      sec_wipe_s1     <= sec_wipe_s0;
-      sec_polarity_s1 <= sec_polarity_s0;
+      code_bits_s1       <= code_bits_s0;
+      sec_before_s1      <= sec_before_s0;
+      sec_after_s1       <= sec_after_s0;
+      wrap_mask_s1       <= wrap_mask_s0;
+      frac_s1            <= frac_s0;
+      mask_bits_s1       <= mask_bits_s0;
+      modulation_s1      <= modulation_s0;
+      wipe_before_s1     <= wipe_before_s0;
+      polarity_before_s1 <= polarity_before_s0;
+      wipe_after_s1      <= wipe_after_s0;
+      polarity_after_s1  <= polarity_after_s0;
     end
   end
 
@@ -70,7 +76,6 @@ module ppy_code_replica
   for (genvar n = 0; n < SAMPLES_PER_WORD; n++) begin : g_sample
     logic boc11_sign;
     logic boc61_sign;
-    logic sec_bit;
 
     assign boc11_sign = frac_s1[n][FRAC_TAP_W-1];
     // Bit 8 of 12f is bit 6 of 3f.
@@ -84,8 +89,8 @@ module ppy_code_replica
       endcase
     end
 
-    assign sec_bit = wrap_mask_s1[n] ? sec_after_s1 : sec_before_s1;
-    assign secondary_s1[n] = sec_wipe_s1 & (sec_bit ^ sec_polarity_s1);
+    assign secondary_s1[n] = wrap_mask_s1[n] ? wipe_after_s1 & (sec_after_s1 ^ polarity_after_s1) :
+        wipe_before_s1 & (sec_before_s1 ^ polarity_before_s1);
   end
 
   // Stage 2 registers

@@ -184,6 +184,7 @@ module ppy_corr_accum
     if (emit_prompt) begin
       corr_sync_prompt.prompt_i <= period_prompt + ACC_W'(group_sums[TAP_P][PROMPT_I].leading);
       corr_sync_prompt.epoch_time <= dump_next.epoch_time;
+      corr_sync_prompt.generation <= generation;
       corr_sync_prompt.task_id <= params.state.task_id;
       corr_sync_prompt.channel <= params.channel;
     end

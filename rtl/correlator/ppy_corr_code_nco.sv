@@ -5,7 +5,9 @@
 // (with and without the fraction carry, with and without the wrap) are formed
 // from precomputed advance minus len while the 32-bit carry settles. Two
 // pipeline stages then expand each base into the eight samples of its group,
-// mark the code epochs and send the group to the code memory.
+// mark the code epochs and send the group to the code memory. An armed swap
+// takes the shadow's secondary code, wipe and polarity at the slot's first
+// epoch, where the secondary index restarts at 0 when the shadow says so.
 module ppy_corr_code_nco
   import ppy_pkg::*;
   import ppy_corr_pkg::*;
@@ -13,11 +15,12 @@ module ppy_corr_code_nco
     input logic core_clk,
     input logic core_rst_n,
 
-    input logic load,
+    input logic        load,
     // The slot struct is shared by all stages and this one reads part of it.
     // verilator lint_off UNUSEDSIGNAL
     input slot_setup_t setup,
     // verilator lint_on UNUSEDSIGNAL
+    input logic        swap_confirmed,
 
     output logic                               corr_code_group_valid,
     output logic                               corr_code_group_start,
@@ -35,7 +38,10 @@ module ppy_corr_code_nco
   // Slot constants
   logic [8:1][STEP_W-1:0] steps;
   logic [CHIP_W-1:0] code_len;
-  logic [SEC_LEN_W-1:0] sec_len;
+  logic [SEC_LEN_W-1:0] shadow_sec_len;
+  logic shadow_wipe;
+  logic shadow_polarity;
+  logic sec_restart;
   logic signed [CHIP_W:0] wrap_low;
   logic signed [CHIP_W:0] wrap_high;
   logic [ADVANCE_W-1:0] advance_low;
@@ -45,7 +51,10 @@ module ppy_corr_code_nco
     if (load) begin
       steps <= setup.code_steps;
       code_len <= setup.active.code.code_len;
-      sec_len <= setup.active.code.sec_len;
+      shadow_sec_len <= setup.shadow.code.sec_len;
+      shadow_wipe <= setup.shadow.code.sec_wipe;
+      shadow_polarity <= setup.shadow.code.sec_polarity;
+      sec_restart <= setup.sec_restart;
       wrap_low <= setup.wrap_low;
       wrap_high <= setup.wrap_high;
       advance_low <= setup.advance_low;
@@ -74,6 +83,14 @@ module ppy_corr_code_nco
   logic        [    SEC_LEN_W-1:0] base_sec;
   logic                            start_epoch;
 
+  // Secondary settings in force at the base sample, and the pending swap
+  logic        [    SEC_LEN_W-1:0] sec_len;
+  logic                            base_wipe;
+  logic                            base_polarity;
+  logic                            swap_armed;
+  logic                            swap_start;
+  logic                            swap_here;
+
   logic        [    CODE_FRAC_W:0] frac_sum;
   logic                            frac_carry;
   logic        [       CHIP_W-1:0] keep_low;
@@ -84,6 +101,8 @@ module ppy_corr_code_nco
   logic        [       CHIP_W-1:0] next_chip;
   logic        [     MASK33_W-1:0] next_mask;
   logic        [    SEC_LEN_W-1:0] next_sec;
+  logic                            next_wipe;
+  logic                            next_polarity;
 
   always_comb begin
     frac_sum = {1'b0, base_frac} + {1'b0, steps[8][CODE_FRAC_W-1:0]};
@@ -101,7 +120,21 @@ module ppy_corr_code_nco
       next_chip = wrap_base ? CHIP_W'(wrapped_low) : keep_low;
       next_mask = wrap_base ? MASK33_W'(next_chip) : mask_add(base_mask, advance_low);
     end
-    next_sec = wrap_base ? sec_step(base_sec, sec_len) : base_sec;
+  end
+
+  // A swap belongs to an epoch of this block's samples 0 to 1023. The step
+  // into group 128 may wrap on sample 1024, which belongs to the next block,
+  // so there we only swap when the scout found the epoch in this block.
+  assign swap_start = setup.swap_armed && setup.state.epoch_at_start;
+  assign swap_here = wrap_base && swap_armed &&
+      (base_group < LAST_DATA_GROUP || (base_group == LAST_DATA_GROUP && swap_confirmed));
+
+  always_comb begin
+    if (swap_here && sec_restart) next_sec = '0;
+    else if (wrap_base) next_sec = sec_step(base_sec, sec_len);
+    else next_sec = base_sec;
+    next_wipe = swap_here ? shadow_wipe : base_wipe;
+    next_polarity = swap_here ? shadow_polarity : base_polarity;
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -122,13 +155,21 @@ module ppy_corr_code_nco
       base_chip <= setup.state.chip;
       base_frac <= setup.state.code_frac;
       base_mask <= setup.state.mask_index;
-      base_sec <= setup.state.sec_index;
+      base_sec <= (swap_start && setup.sec_restart) ? '0 : setup.state.sec_index;
       start_epoch <= setup.state.epoch_at_start;
+      sec_len <= swap_start ? setup.shadow.code.sec_len : setup.active.code.sec_len;
+      base_wipe <= swap_start ? setup.shadow.code.sec_wipe : setup.active.code.sec_wipe;
+      base_polarity <= swap_start ? setup.shadow.code.sec_polarity : setup.active.code.sec_polarity;
+      swap_armed <= setup.swap_armed && !setup.state.epoch_at_start;
     end else if (base_valid) begin
       base_chip <= next_chip;
       base_frac <= frac_sum[CODE_FRAC_W-1:0];
       base_mask <= next_mask;
       base_sec  <= next_sec;
+      if (swap_here) sec_len <= shadow_sec_len;
+      base_wipe <= next_wipe;
+      base_polarity <= next_polarity;
+      if (wrap_base) swap_armed <= 1'b0;
     end
   end
 
@@ -140,6 +181,8 @@ module ppy_corr_code_nco
   logic        [        MASK33_W-1:0]                 s1_mask;
   logic        [       SEC_LEN_W-1:0]                 s1_sec;
   logic        [       SEC_LEN_W-1:0]                 s1_sec_next;
+  logic        [                 1:0]                 s1_wipe;
+  logic        [                 1:0]                 s1_polarity;
   logic        [                 8:0][ ADVANCE_W-1:0] s1_advance;
   logic        [SAMPLES_PER_WORD-1:0][FRAC_TAP_W-1:0] s1_frac;
 
@@ -155,7 +198,9 @@ module ppy_corr_code_nco
       s1_chip_minus_len <= $signed({1'b0, base_chip}) - $signed({1'b0, code_len});
       s1_mask <= base_mask;
       s1_sec <= base_sec;
-      s1_sec_next <= sec_step(base_sec, sec_len);
+      s1_sec_next <= next_sec;
+      s1_wipe <= {next_wipe, base_wipe};
+      s1_polarity <= {next_polarity, base_polarity};
       s1_advance[0] <= '0;
       s1_frac[0] <= base_frac[CODE_FRAC_W-1-:FRAC_TAP_W];
       for (int n = 1; n <= SAMPLES_PER_WORD; n++) begin
@@ -214,6 +259,8 @@ module ppy_corr_code_nco
       corr_code_group.sec_index <= s1_sec;
       corr_code_group.sec_index_next <= s1_sec_next;
       corr_code_group.wrap_mask <= wrapped[SAMPLES_PER_WORD-1:0];
+      corr_code_group.sec_wipe <= s1_wipe[wrapped[SAMPLES_PER_WORD-1]];
+      corr_code_group.sec_polarity <= s1_polarity[wrapped[SAMPLES_PER_WORD-1]];
     end
   end
 

@@ -77,6 +77,8 @@ package ppy_corr_pkg;
     logic [ADVANCE_W-1:0]      advance_high;
     logic                      first_epoch_valid;
     logic [SAMPLE_INDEX_W-1:0] first_epoch_sample;
+    logic                      swap_armed;
+    logic                      sec_restart;
     logic                      swap;
     chan_settings_t            shadow;
     chan_settings_t            active;

@@ -3,9 +3,10 @@
 // At slot time 0 we read the channel's context and the manager's slot struct,
 // then load a starting channel from the init fields and build everything the
 // slot needs: the per-sample NCO steps, the code prime and a LATCH record. A
-// scout then finds the first code epoch of the block by bisection on the code
-// NCO, so a pending shadow swap is decided and reported to the manager at slot
-// time 15, long before the datapath reaches the epoch.
+// pending shadow is armed at once when its epoch condition holds for the
+// block's first code epoch, so the code NCO can apply it wherever that epoch
+// falls. A scout then finds the epoch by bisection on the code NCO, and the
+// swap is reported to the manager at slot time 15.
 module ppy_corr_setup
   import ppy_pkg::*;
   import ppy_corr_pkg::*;
@@ -177,24 +178,35 @@ module ppy_corr_setup
     end
   end
 
+  // Secondary-epoch condition at the block's first epoch. The index that
+  // epoch would get, plus the advance, must wrap to 0.
+  logic [SEC_LEN_W-1:0] first_sec_index;
+  logic [  SEC_LEN_W:0] advanced_index;
+  logic                 sec_epoch;
+
+  always_comb begin
+    if (setup.state.epoch_at_start) first_sec_index = setup.state.sec_index;
+    else if ({1'b0, setup.state.sec_index} + 1'b1 >= {1'b0, setup.active.code.sec_len})
+      first_sec_index = '0;
+    else first_sec_index = setup.state.sec_index + 1'b1;
+    advanced_index = {1'b0, first_sec_index} + {1'b0, slot_q.shadow_sec_advance};
+    sec_epoch = advanced_index == '0 || advanced_index == {1'b0, setup.active.code.sec_len};
+  end
+
   // First epoch of the block and swap decision
   logic                      first_epoch_valid;
   logic [SAMPLE_INDEX_W-1:0] first_epoch_sample;
-  logic                      sec_epoch;
   logic                      swap_now;
 
   always_comb begin
     if (setup.state.epoch_at_start) begin
-      first_epoch_valid = 1'b1;
+      first_epoch_valid  = 1'b1;
       first_epoch_sample = '0;
-      sec_epoch = setup.state.sec_index == '0;
     end else begin
-      first_epoch_valid = !scout_far && scout_count != '1;
+      first_epoch_valid  = !scout_far && scout_count != '1;
       first_epoch_sample = scout_count + 1'b1;
-      sec_epoch = {1'b0, setup.state.sec_index} + 1'b1 >= {1'b0, setup.active.code.sec_len};
     end
-    swap_now = setup.run && slot_q.shadow_pending && first_epoch_valid &&
-        (!slot_q.shadow_at_sec_epoch || sec_epoch);
+    swap_now = setup.swap_armed && first_epoch_valid;
   end
 
   // Code NCO wrap constants: chip + advance - len for both carries
@@ -217,11 +229,15 @@ module ppy_corr_setup
       setup.state <= state_now;
       setup.carrier_steps <= carrier_steps;
       setup.code_steps <= code_steps;
+      setup.swap_armed <= 1'b0;
       setup.swap <= 1'b0;
       setup.first_epoch_valid <= 1'b0;
       setup.first_epoch_sample <= '0;
     end
     if (slot_at_scout_init) begin
+      setup.swap_armed <= setup.run && slot_q.shadow_pending &&
+          (!slot_q.shadow_at_sec_epoch || sec_epoch);
+      setup.sec_restart <= slot_q.shadow_sec_restart || slot_q.shadow_at_sec_epoch;
       setup.advance_low <= setup.code_steps[8][STEP_W-1-:ADVANCE_W];
       setup.advance_high <= setup.code_steps[8][STEP_W-1-:ADVANCE_W] + 1'b1;
       setup.wrap_low <= $signed(advance_wide - code_len_wide);

@@ -160,6 +160,7 @@ module ppy_correlator
       .core_rst_n           (core_rst_n),
       .load                 (code_load),
       .setup                (setup),
+      .swap_confirmed       (params.swap),
       .corr_code_group_valid(corr_code_group_valid),
       .corr_code_group_start(corr_code_group_start),
       .corr_code_group      (corr_code_group),

@@ -22,6 +22,9 @@ module ppy_correlator_checker
     input logic                corr_code_prime_valid,
     input logic                corr_code_group_valid,
     input logic                corr_code_group_start,
+    // verilator lint_off UNUSEDSIGNAL
+    input code_group_t         corr_code_group,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                code_corr_replica_valid,
     input logic                corr_host_block_done,
     input logic         [13:0] corr_host_block_clocks,
@@ -159,6 +162,22 @@ module ppy_correlator_checker
   ))
   else $error("two code epochs in one group");
 
+  // The code memory takes the previous group's wipe setting for the samples
+  // before a group's epoch, so the setting may only change at an epoch.
+  logic [1:0] last_group_wipe;
+
+  always_ff @(posedge core_clk) begin
+    if (corr_code_group_valid)
+      last_group_wipe <= {corr_code_group.sec_wipe, corr_code_group.sec_polarity};
+  end
+
+  a_wipe_changes_at_epoch :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      corr_code_group_valid && !corr_code_group_start &&
+      {corr_code_group.sec_wipe, corr_code_group.sec_polarity} != last_group_wipe |->
+      group_epochs != '0)
+  else $error("wipe setting changed in a group without a code epoch");
+
   // Output handshakes
   a_one_dump_pending :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
@@ -245,6 +264,7 @@ bind ppy_correlator ppy_correlator_checker #(
     .corr_code_prime_valid     (corr_code_prime_valid),
     .corr_code_group_valid     (corr_code_group_valid),
     .corr_code_group_start     (corr_code_group_start),
+    .corr_code_group           (corr_code_group),
     .code_corr_replica_valid   (code_corr_replica_valid),
     .corr_host_block_done      (corr_host_block_done),
     .corr_host_block_clocks    (corr_host_block_clocks),

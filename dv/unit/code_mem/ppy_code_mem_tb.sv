@@ -105,6 +105,10 @@ module ppy_code_mem_tb;
   int prime_at_start_count = 0;
   int tmboc_masked_count = 0;
   int modulation_count[3];
+  int swap_position_count[SAMPLES_PER_WORD];
+  int wipe_start_count = 0;
+  int wipe_stop_count = 0;
+  int swap_first_group_count = 0;
   int host_wait_max = 0;
 
   // Expected replicas
@@ -159,7 +163,10 @@ module ppy_code_mem_tb;
     endcase
   endfunction
 
-  // One channel slot: code settings and the code NCO of its next sample
+  // One channel slot: code settings and the code NCO of its next sample. A
+  // slot may carry a swap that restarts the secondary index at a code epoch
+  // and changes the secondary code, its wipe and its polarity from that
+  // epoch sample on.
   class code_slot;
     int unsigned len;
     int unsigned code_slot_index;
@@ -178,6 +185,21 @@ module ppy_code_mem_tb;
     int groups;
     bit gaps;
     int emitted;
+    int sample;
+
+    // Settings before the slot's first epoch, for the prime
+    bit opening_wipe;
+    bit opening_polarity;
+    int unsigned opening_sec_len;
+    int unsigned opening_sec_slot;
+
+    // Pending swap
+    bit swap_armed;
+    int unsigned swap_sec_len;
+    int unsigned swap_sec_slot;
+    bit swap_wipe;
+    bit swap_polarity;
+    int swap_sample;
 
     function void step();
       bit [32:0] sum;
@@ -185,6 +207,7 @@ module ppy_code_mem_tb;
       frac = sum[31:0];
       prior_sec = sec;
       epoch = 1'b0;
+      sample ++;
       if (sum[32]) begin
         chip++;
         mask = (mask + 1) % 33;
@@ -192,18 +215,38 @@ module ppy_code_mem_tb;
           chip  = 0;
           epoch = 1'b1;
           mask  = 0;
-          if (sec_len != 0) sec = (sec + 1) % sec_len;
+          if (swap_armed) begin
+            swap_armed  = 1'b0;
+            swap_sample = sample;
+            if (wipe != swap_wipe) begin
+              if (swap_wipe) wipe_start_count++;
+              else wipe_stop_count++;
+            end
+            sec = 0;
+            sec_len = swap_sec_len;
+            sec_slot = swap_sec_slot;
+            wipe = swap_wipe;
+            polarity = swap_polarity;
+          end else if (sec_len != 0) begin
+            sec = (sec + 1) % sec_len;
+          end
         end
       end
     endfunction
 
     // The state before sample 0 is drawn, so that sample 0 may be an epoch.
     function void start(int unsigned start_chip, int unsigned start_sec);
-      chip  = start_chip;
-      frac  = $urandom;
-      mask  = start_chip % 33;
-      sec   = start_sec;
+      chip = start_chip;
+      frac = $urandom;
+      mask = start_chip % 33;
+      sec = start_sec;
       epoch = 1'b0;
+      sample = -1;
+      swap_sample = -1;
+      opening_wipe = wipe;
+      opening_polarity = polarity;
+      opening_sec_len = sec_len;
+      opening_sec_slot = sec_slot;
       step();
       emitted = 0;
     endfunction
@@ -212,14 +255,14 @@ module ppy_code_mem_tb;
       code_prime_t value;
       value                  = '0;
       value.chip             = CHIP_W'(chip);
-      value.sec_index        = wipe ? SEC_LEN_W'(sec) : SEC_LEN_W'($urandom);
+      value.sec_index        = (swap_sample == 0) ? SEC_LEN_W'(prior_sec) : SEC_LEN_W'(sec);
       value.cfg.code_slot    = CODE_SLOT_W'(code_slot_index);
       value.cfg.code_len     = CHIP_W'(len);
       value.cfg.modulation   = modulation;
-      value.cfg.sec_slot     = SEC_SLOT_W'(sec_slot);
-      value.cfg.sec_len      = SEC_LEN_W'(sec_len);
-      value.cfg.sec_wipe     = wipe;
-      value.cfg.sec_polarity = polarity;
+      value.cfg.sec_slot     = SEC_SLOT_W'(opening_sec_slot);
+      value.cfg.sec_len      = SEC_LEN_W'(opening_sec_len);
+      value.cfg.sec_wipe     = opening_wipe;
+      value.cfg.sec_polarity = opening_polarity;
       return value;
     endfunction
 
@@ -227,20 +270,24 @@ module ppy_code_mem_tb;
       bit seen_epoch = 1'b0;
       int unsigned first_word = chip / WORD_W;
       group                = '0;
-      group.sec_index      = SEC_LEN_W'($urandom);
-      group.sec_index_next = SEC_LEN_W'($urandom);
+      group.sec_index      = SEC_LEN_W'(sec);
+      group.sec_index_next = SEC_LEN_W'(sec);
       for (int n = 0; n < SAMPLES_PER_WORD; n++) begin
         logic sec_term;
         if (epoch && !seen_epoch) begin
           wrap_position_count[n]++;
+          if (sample == swap_sample) begin
+            swap_position_count[n]++;
+            if (emitted == 0) swap_first_group_count++;
+          end
+          group.sec_index_next = SEC_LEN_W'(sec);
           if (wipe) begin
-            group.sec_index_next = SEC_LEN_W'(sec);
             if (sec == 0) sec_wrap_count++;
             else if (sec % WORD_W == 0) sec_crossing_count++;
           end
-          if (n == 0 && wipe) group.sec_index = SEC_LEN_W'(prior_sec);
+          if (n == 0) group.sec_index = SEC_LEN_W'(prior_sec);
         end
-        if (!epoch && !seen_epoch && wipe) group.sec_index = SEC_LEN_W'(sec);
+        if (!epoch && !seen_epoch) group.sec_index = SEC_LEN_W'(sec);
         seen_epoch = seen_epoch || epoch;
         group.wrap_mask[n] = seen_epoch;
         group.chip[n] = CHIP_W'(chip);
@@ -250,6 +297,8 @@ module ppy_code_mem_tb;
         sec_term = wipe && (secondary_bit(sec_slot, sec) ^ polarity);
         bits[n] = primary_bit(code_slot_index, chip) ^ subcarrier_bit(modulation, frac, mask) ^
             sec_term;
+        group.sec_wipe = wipe;
+        group.sec_polarity = polarity;
         step();
       end
       if (chip / WORD_W != first_word) primary_crossing_count++;
@@ -303,9 +352,29 @@ module ppy_code_mem_tb;
       slot.sec_slot = $urandom_range(0, slot_limit);
     end
 
+    // Swap at the slot's first epoch. A restart may move to another
+    // secondary code and leaves it unwiped, the other swaps keep the code
+    // and may start or stop the wipe or flip the polarity.
+    slot.swap_armed = (len >= 4) && ($urandom_range(0, 99) < swap_percent);
+    slot.swap_sec_len = slot.sec_len;
+    slot.swap_sec_slot = slot.sec_slot;
+    slot.swap_wipe = 1'($urandom);
+    slot.swap_polarity = 1'($urandom);
+    if (slot.swap_armed && $urandom_range(0, 2) == 0) begin
+      slot.swap_sec_len = pick_sec_len();
+      slot_limit = (SCRATCH_SEC_WORD * WORD_W - slot.swap_sec_len) / SECONDARY_SLOT_BITS;
+      slot.swap_sec_slot = $urandom_range(0, slot_limit);
+      slot.swap_wipe = 1'b0;
+    end else if (slot.swap_armed && $urandom_range(0, 1) == 0) begin
+      slot.wipe = 1'b0;
+      slot.swap_wipe = 1'b1;
+    end
+
     // Start phase, often placed so that the code wraps inside the slot
     chips_in_slot = int'((longint'(slot.rate) * (GROUPS_PER_SLOT * SAMPLES_PER_WORD)) >> 32);
-    if (near_wrap && chips_in_slot < len) begin
+    if (near_wrap && chips_in_slot < len && $urandom_range(0, 4) == 0) begin
+      start_chip = len - 1;
+    end else if (near_wrap && chips_in_slot < len) begin
       start_chip = len - 1 - $urandom_range(0, chips_in_slot);
     end else begin
       start_chip = $urandom_range(0, len - 1);
@@ -351,6 +420,7 @@ module ppy_code_mem_tb;
   endfunction
 
   // Slot player: primes, groups and an optional core reset
+  int swap_percent = 0;
   int lead_mode = 0;
   int idle_max = 4;
   longint reset_at = -1;
@@ -596,7 +666,10 @@ module ppy_code_mem_tb;
     int failed = 0;
 
     for (int n = 0; n < 3; n++) modulation_count[n] = 0;
-    for (int n = 0; n < SAMPLES_PER_WORD; n++) wrap_position_count[n] = 0;
+    for (int n = 0; n < SAMPLES_PER_WORD; n++) begin
+      wrap_position_count[n] = 0;
+      swap_position_count[n] = 0;
+    end
     host_code_boc_mask = {1'($urandom), $urandom};
 
     repeat (4) @(posedge core_clk);
@@ -661,6 +734,12 @@ module ppy_code_mem_tb;
     run_slots(40, 2, -1, 1'b0, 1);
     background_writes = 1'b1;
 
+    begin_case("secondary restart and wipe swaps");
+    swap_percent = 90;
+    run_slots(150, 2, -1, 1'b0, 0);
+    run_slots(100, 5, 3, 1'b0, 0);
+    swap_percent = 0;
+
     begin_case("TMBOC mask change between slots");
     host_code_boc_mask = {1'($urandom), $urandom};
     run_slots(30, 0, 0, 1'b0, 0);
@@ -716,6 +795,12 @@ module ppy_code_mem_tb;
     check_case(min_lead_count > 0, "no prime at minimum lead");
     check_case(prime_at_start_count > 0, "no prime in the clock of a slot start");
     check_case(tmboc_masked_count > 0, "no masked TMBOC chip");
+    for (int n = 0; n < SAMPLES_PER_WORD; n++) begin
+      check_case(swap_position_count[n] > 0, $sformatf("no swap at sample %0d", n));
+    end
+    check_case(wipe_start_count > 0, "no wipe starting at a swap");
+    check_case(wipe_stop_count > 0, "no wipe ending at a swap");
+    check_case(swap_first_group_count > 0, "no swap in a slot's first group");
     for (int n = 0; n < 3; n++) check_case(modulation_count[n] > 0, "modulation not used");
     pass_check();
     begin
@@ -728,6 +813,12 @@ module ppy_code_mem_tb;
     $display(
         "coverage: minimum leads %0d, primes at a start %0d, masked TMBOC samples %0d, longest host wait %0d",
         min_lead_count, prime_at_start_count, tmboc_masked_count, host_wait_max);
+    begin
+      string counts = "";
+      foreach (swap_position_count[n]) counts = {counts, $sformatf(" %0d", swap_position_count[n])};
+      $display("coverage: swaps by sample%s, wipe starts %0d, wipe stops %0d, in a first group %0d",
+               counts, wipe_start_count, wipe_stop_count, swap_first_group_count);
+    end
 
     background_writes = 1'b0;
     background_reads  = 1'b0;

@@ -120,29 +120,52 @@ module ppy_correlator_tb;
     end
   end
 
-  // Behavioural code memory with two prime sets
+  // Behavioural code memory with two prime sets. The group's wipe setting
+  // holds from its epoch on, or for the whole group when the epoch (if any)
+  // is its first sample; before the epoch the previous group's setting holds,
+  // and the prime's for a slot's first group.
   code_cfg_t primed_cfg;
   code_cfg_t active_cfg;
+  logic [1:0] held_wipe;
   logic [2:0] replica_valid_pipe;
   logic [2:0][7:0] replica_pipe;
+  logic [7:0] group_wipe;
+  logic [7:0] group_polarity;
 
   always @(posedge core_clk) begin
     logic [7:0] bits;
     code_cfg_t cfg;
+    logic [1:0] leading_wipe;
     if (corr_code_prime_valid) primed_cfg <= corr_code_prime.cfg;
     cfg = (corr_code_group_valid && corr_code_group_start) ? primed_cfg : active_cfg;
     if (corr_code_group_valid && corr_code_group_start) active_cfg <= primed_cfg;
+    leading_wipe = corr_code_group_start ? {primed_cfg.sec_wipe, primed_cfg.sec_polarity} : held_wipe;
+    if (!corr_code_group.wrap_mask[7])
+      leading_wipe = {corr_code_group.sec_wipe, corr_code_group.sec_polarity};
     for (int n = 0; n < 8; n++) begin
+      code_cfg_t sample_cfg;
+      sample_cfg = cfg;
+      if (corr_code_group.wrap_mask[n]) begin
+        sample_cfg.sec_wipe = corr_code_group.sec_wipe;
+        sample_cfg.sec_polarity = corr_code_group.sec_polarity;
+      end else begin
+        {sample_cfg.sec_wipe, sample_cfg.sec_polarity} = leading_wipe;
+      end
+      group_wipe[n] = sample_cfg.sec_wipe;
+      group_polarity[n] = sample_cfg.sec_polarity;
       bits[n] = replica_bit(
-        cfg,
+        sample_cfg,
         corr_code_group.chip[n],
         corr_code_group.frac[n],
         corr_code_group.mask_index[n],
         corr_code_group.wrap_mask[n] ? corr_code_group.sec_index_next : corr_code_group.sec_index
       );
     end
+    if (corr_code_group_valid)
+      held_wipe <= {corr_code_group.sec_wipe, corr_code_group.sec_polarity};
     replica_valid_pipe <= {replica_valid_pipe[1:0], corr_code_group_valid};
     replica_pipe <= {replica_pipe[1:0], bits};
+    check_group();
   end
 
   assign code_corr_replica_valid = replica_valid_pipe[2];
@@ -180,6 +203,8 @@ module ppy_correlator_tb;
   logic [7:0] expect_frac[NUM_CHANNELS][GEN_SAMPLES];
   logic [5:0] expect_mask[NUM_CHANNELS][GEN_SAMPLES];
   logic [10:0] expect_sec[NUM_CHANNELS][GEN_SAMPLES];
+  bit expect_wipe[NUM_CHANNELS][GEN_SAMPLES];
+  bit expect_polarity[NUM_CHANNELS][GEN_SAMPLES];
   bit expect_groups[NUM_CHANNELS];
 
   dump_t expect_dumps[$];
@@ -261,6 +286,13 @@ module ppy_correlator_tb;
       -2
   };
 
+  // Swaps of the secondary code steps seen by the model
+  int restarts_seen = 0;
+  int wipe_starts_inside = 0;
+  int wipe_starts_first = 0;
+  int wipe_starts_edge = 0;
+  int advanced_wipes = 0;
+
   // One block of one channel, straight from the specification
   task automatic model_block(int c, block_index_t block, bit gap, int buffer);
     chan_slot_t slot;
@@ -279,6 +311,7 @@ module ppy_correlator_tb;
     logic [31:0] frac;
     logic [5:0] mask;
     logic [10:0] sec;
+    code_cfg_t code_now;
 
     slot = manager[c];
     m = model[c];
@@ -333,27 +366,56 @@ module ppy_correlator_tb;
       expect_records.push_back(record);
     end
 
-    // Code NCO and replica, samples 0 to 1054
+    // Code NCO and replica, samples 0 to 1054. The shadow applies at the
+    // block's first epoch when its condition holds there, and its code
+    // settings (secondary code, wipe, polarity) hold from that sample on.
     chip = m.chip;
     frac = m.frac;
     mask = m.mask;
-    sec  = m.sec;
+    sec = m.sec;
+    code_now = slot.active.code;
+    first_epoch = -1;
+    swap = 1'b0;
     for (int k = 0; k < GEN_SAMPLES; k++) begin
+      bit epoch_now = 1'b0;
+      logic [10:0] would_be;
       if (k == 0) begin
-        epoch[k] = m.epoch_at_start;
+        epoch_now = m.epoch_at_start;
+        would_be  = sec;
       end else begin
         logic [32:0] sum;
         sum = {1'b0, frac} + {1'b0, rate};
         frac = sum[31:0];
-        epoch[k] = 1'b0;
+        would_be = sec;
         if (sum[32]) begin
           chip = chip + 1'b1;
           mask = (mask == 6'd32) ? 6'd0 : mask + 1'b1;
-          if (chip == slot.active.code.code_len) begin
+          if (chip == code_now.code_len) begin
             chip = '0;
             mask = '0;
-            sec = ({1'b0, sec} + 1 >= {1'b0, slot.active.code.sec_len}) ? '0 : sec + 1'b1;
-            epoch[k] = 1'b1;
+            would_be = (int'(sec) + 1 >= int'(code_now.sec_len)) ? '0 : sec + 1'b1;
+            sec = would_be;
+            epoch_now = 1'b1;
+          end
+        end
+      end
+      epoch[k] = epoch_now;
+      if (epoch_now && first_epoch < 0 && k < SAMPLES_PER_BLOCK) begin
+        first_epoch = k;
+        if (slot.shadow_pending) begin
+          int length = int'(slot.active.code.sec_len);
+          swap = !slot.shadow_at_sec_epoch ||
+              (length > 0 && (int'(would_be) + int'(slot.shadow_sec_advance)) % length == 0);
+        end
+        if (swap) begin
+          if (slot.shadow_sec_restart || slot.shadow_at_sec_epoch) sec = '0;
+          code_now = slot.shadow.code;
+          if (slot.shadow_sec_restart) restarts_seen++;
+          if (slot.shadow.code.sec_wipe && !slot.active.code.sec_wipe) begin
+            if (k % 8 != 0) wipe_starts_inside++;
+            else if (k == 0) wipe_starts_first++;
+            else wipe_starts_edge++;
+            if (slot.shadow_sec_advance != 0) advanced_wipes++;
           end
         end
       end
@@ -361,7 +423,9 @@ module ppy_correlator_tb;
       expect_frac[c][k] = frac[31:24];
       expect_mask[c][k] = mask;
       expect_sec[c][k] = sec;
-      replica[k] = replica_bit(slot.active.code, chip, frac[31:24], mask, sec);
+      expect_wipe[c][k] = code_now.sec_wipe;
+      expect_polarity[c][k] = code_now.sec_polarity;
+      replica[k] = replica_bit(code_now, chip, frac[31:24], mask, sec);
       if (k == 1024) begin
         m.chip = chip;
         m.frac = frac;
@@ -372,13 +436,7 @@ module ppy_correlator_tb;
     end
     expect_groups[c] = 1'b1;
 
-    // Swap decision at the block's first epoch
-    first_epoch = -1;
-    for (int k = 0; k < SAMPLES_PER_BLOCK && first_epoch < 0; k++) if (epoch[k]) first_epoch = k;
-    swap = 1'b0;
-    if (slot.shadow_pending && first_epoch >= 0) begin
-      swap = !slot.shadow_at_sec_epoch || expect_sec[c][first_epoch] == '0;
-    end
+    // Swap report
     if (swap) begin
       swap_report_t report;
       report.channel = channel_t'(c);
@@ -416,6 +474,7 @@ module ppy_correlator_tb;
           epoch_prompt_t prompt;
           prompt.prompt_i = m.period_prompt;
           prompt.epoch_time = {block, 10'(k)};
+          prompt.generation = m.generation;
           prompt.task_id = m.task_id;
           prompt.channel = channel_t'(c);
           expect_prompts.push_back(prompt);
@@ -494,11 +553,12 @@ module ppy_correlator_tb;
     model[c] = m;
   endtask
 
-  // Code groups against the model's per-sample state
+  // Code groups against the model's per-sample state, called in the clock
+  // of the group by the code memory above
   int group_channel;
   int group_index;
 
-  always @(posedge core_clk) begin
+  task automatic check_group();
     if (core_rst_n && corr_code_group_valid) begin
       int c;
       int g;
@@ -512,13 +572,17 @@ module ppy_correlator_tb;
         for (int n = 0; n < 8; n++) begin
           int k;
           logic [10:0] sec_used;
+          bit wipe_wrong;
           k = 8 * g + n;
           sec_used = corr_code_group.wrap_mask[n] ? corr_code_group.sec_index_next : corr_code_group.sec_index;
+          wipe_wrong = k < GEN_SAMPLES && (group_wipe[n] != expect_wipe[c][k] ||
+              (group_wipe[n] && group_polarity[n] != expect_polarity[c][k]));
           if (k < GEN_SAMPLES && (corr_code_group.chip[n] != expect_chip[c][k] ||
               corr_code_group.frac[n] != expect_frac[c][k] ||
-              corr_code_group.mask_index[n] != expect_mask[c][k] || sec_used != expect_sec[c][k])) begin
+              corr_code_group.mask_index[n] != expect_mask[c][k] || sec_used != expect_sec[c][k] ||
+              wipe_wrong)) begin
             fail($sformatf(
-                 "channel %0d sample %0d code state chip %0d/%0d mask %0d/%0d sec %0d/%0d",
+                 "channel %0d sample %0d code state chip %0d/%0d mask %0d/%0d sec %0d/%0d wipe %b%b/%b%b",
                  c,
                  k,
                  corr_code_group.chip[n],
@@ -526,14 +590,18 @@ module ppy_correlator_tb;
                  corr_code_group.mask_index[n],
                  expect_mask[c][k],
                  sec_used,
-                 expect_sec[c][k]
+                 expect_sec[c][k],
+                 group_wipe[n],
+                 group_polarity[n],
+                 expect_wipe[c][k],
+                 expect_polarity[c][k]
                  ));
           end
         end
         checks++;
       end
     end
-  end
+  endtask
 
   // Output monitors
   int dumps_seen = 0;
@@ -654,6 +722,65 @@ module ppy_correlator_tb;
 
   start_plan_t plans[NUM_CHANNELS];
 
+  // Secondary code synchronization of each channel, as the manager runs it:
+  // restart written, syncing, wipe written
+  typedef enum {
+    SYNC_NONE,
+    SYNC_RESTART,
+    SYNC_RUNNING,
+    SYNC_WIPE
+  } sync_step_e;
+
+  sync_step_e sync_step[NUM_CHANNELS];
+  int sync_wait[NUM_CHANNELS];
+
+  task automatic write_shadow(int c, chan_settings_t settings, bit at_sec_epoch, bit restart,
+                              logic [10:0] advance);
+    manager[c].shadow = settings;
+    manager[c].shadow_pending = 1'b1;
+    manager[c].shadow_at_sec_epoch = at_sec_epoch;
+    manager[c].shadow_sec_restart = restart;
+    manager[c].shadow_sec_advance = advance;
+    manager[c].shadow_version = manager[c].shadow_version + 1'b1;
+  endtask
+
+  // Restart on a new secondary code, then after a few blocks the wipe with
+  // an advance, as a sync result would give it
+  task automatic program_sync(int c);
+    case (sync_step[c])
+      SYNC_NONE: begin
+        if ((rand32() % 30) == 0) begin
+          chan_settings_t settings = manager[c].active;
+          settings.code.sec_slot = 10'(rand_range(0, 767));
+          settings.code.sec_len = 11'((rand32() % 4 == 0) ? rand_range(2, 60) : rand_range(2, 6));
+          settings.code.sec_wipe = 1'b0;
+          settings.code.sec_polarity = 1'b0;
+          write_shadow(c, settings, 1'b0, 1'b1, '0);
+          sync_step[c] = SYNC_RESTART;
+        end
+      end
+      SYNC_RESTART: begin
+        if (!manager[c].shadow_pending) begin
+          sync_step[c] = SYNC_RUNNING;
+          sync_wait[c] = rand_range(0, 4);
+        end
+      end
+      SYNC_RUNNING: begin
+        if (!manager[c].shadow_pending && sync_wait[c]-- <= 0) begin
+          chan_settings_t settings = random_settings(manager[c].active);
+          settings.code.sec_wipe = 1'b1;
+          settings.code.sec_polarity = rand32() % 2;
+          write_shadow(c, settings, 1'b1, 1'b0, 11'(rand_range(
+                       0, int'(manager[c].active.code.sec_len) - 1)));
+          sync_step[c] = SYNC_WIPE;
+        end
+      end
+      default: begin
+        if (!manager[c].shadow_pending) sync_step[c] = SYNC_NONE;
+      end
+    endcase
+  endtask
+
   function automatic chan_settings_t random_settings(chan_settings_t base);
     chan_settings_t settings = base;
     int d1 = rand_range(0, 31);
@@ -681,9 +808,9 @@ module ppy_correlator_tb;
     settings.code.code_len = 14'(len);
     settings.code.code_slot = 8'(rand_range(0, 255));
     settings.code.modulation = modulation_e'(rand_range(0, 2));
-    settings.code.sec_len = 11'(rand_range(0, 25));
     settings.code.sec_slot = 10'(rand_range(0, 767));
     settings.code.sec_wipe = rand32() % 2;
+    settings.code.sec_len = 11'(rand_range(settings.code.sec_wipe ? 2 : 0, 25));
     settings.code.sec_polarity = rand32() % 2;
     settings.carrier_ratio = rand32();
     plans[c].valid = 1'b1;
@@ -703,6 +830,7 @@ module ppy_correlator_tb;
     end
     manager[c].init_mask_index = 6'(int'(manager[c].init_chip) % 33);
     manager[c].init_generation = 16'(rand32());
+    sync_step[c] = SYNC_NONE;
   endtask
 
   task automatic apply_start(int c, block_index_t block);
@@ -713,6 +841,7 @@ module ppy_correlator_tb;
       manager[c].code_rate = plans[c].code_rate;
       manager[c].task_id = manager[c].task_id + 1'b1;
       manager[c].shadow_pending = 1'b0;
+      sync_step[c] = SYNC_NONE;
     end
   endtask
 
@@ -737,6 +866,7 @@ module ppy_correlator_tb;
       model[c].running = 1'b0;
       expect_groups[c] = 1'b0;
       plans[c].valid = 1'b0;
+      sync_step[c] = SYNC_NONE;
     end
 
     repeat (5) @(posedge core_clk);
@@ -758,11 +888,12 @@ module ppy_correlator_tb;
         end
         if (!manager[c].enabled && (rand32() % 10) == 0) start_channel(c, block + 1);
         apply_start(c, block);
-        if (manager[c].enabled && (rand32() % 6) == 0) begin
-          manager[c].shadow = random_settings(manager[c].active);
-          manager[c].shadow_pending = 1'b1;
-          manager[c].shadow_at_sec_epoch = manager[c].active.code.sec_wipe && (rand32() % 2);
-          manager[c].shadow_version = manager[c].shadow_version + 1'b1;
+        // A RECFG replaces a pending one but never a pending sync step
+        if (manager[c].enabled && !plans[c].valid && !$test$plusargs("no_sync")) program_sync(c);
+        if (manager[c].enabled && (sync_step[c] == SYNC_NONE || sync_step[c] == SYNC_RUNNING) &&
+            (rand32() % 6) == 0) begin
+          write_shadow(c, random_settings(manager[c].active),
+                       manager[c].active.code.sec_wipe && (rand32() % 2), 1'b0, '0);
         end
         manager[c].latch_pending = (rand32() % 8) == 0;
         manager[c].latch_block = block;
@@ -819,6 +950,13 @@ module ppy_correlator_tb;
     if (expect_records.size() != 0)
       fail($sformatf("%0d records never came", expect_records.size()));
     if (reset_block >= 0 && resets_done == 0) fail("core reset never applied");
+    if (restarts_seen == 0 || wipe_starts_inside == 0 || advanced_wipes == 0)
+      fail($sformatf(
+           "sync steps too thin: %0d restarts, %0d wipes starting inside a group, %0d with an advance",
+           restarts_seen,
+           wipe_starts_inside,
+           advanced_wipes
+           ));
     if (dumps_seen == 0 || swaps_seen == 0 || records_seen == 0 || truncated_seen == 0 ||
         edge_dumps_seen == 0) begin
       fail($sformatf(
@@ -834,6 +972,9 @@ module ppy_correlator_tb;
              NUM_CHANNELS, NUM_BLOCKS, dumps_seen, truncated_seen, edge_dumps_seen);
     $display("correlator: %0d prompts, %0d swaps, %0d latch records, longest block %0d clocks",
              prompts_seen, swaps_seen, records_seen, max_block_clocks);
+    $display(
+        "correlator: %0d restarts, wipes starting inside a group %0d, at a group edge %0d, on a block's first sample %0d, %0d with an advance",
+        restarts_seen, wipe_starts_inside, wipe_starts_edge, wipe_starts_first, advanced_wipes);
     $display("correlator: %0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors);
     $finish;
   end
