@@ -142,6 +142,26 @@ module ppy_loop_engine
       op(OP_END, R_ZERO, R_ZERO, R_ZERO)
   };
 
+  // Yosys builds a 128-row ROM from the 7-bit pc, and at 33 bits a row it would
+  // exceed the flow's 4,096-bit memory limit. We store the program as two
+  // narrower ROMs and join them again after the read.
+  localparam int OP_W = $bits(micro_op_t);
+  localparam int HEAD_W = OP_W / 2 + 1;
+  localparam int TAIL_W = OP_W - HEAD_W;
+  typedef logic [HEAD_W-1:0] program_head_t[PROGRAM_LENGTH];
+  typedef logic [TAIL_W-1:0] program_tail_t[PROGRAM_LENGTH];
+
+  function automatic program_head_t program_heads();
+    for (int k = 0; k < PROGRAM_LENGTH; k++) program_heads[k] = PROGRAM[k][OP_W-1-:HEAD_W];
+  endfunction
+
+  function automatic program_tail_t program_tails();
+    for (int k = 0; k < PROGRAM_LENGTH; k++) program_tails[k] = PROGRAM[k][TAIL_W-1:0];
+  endfunction
+
+  localparam program_head_t PROGRAM_HEAD = program_heads();
+  localparam program_tail_t PROGRAM_TAIL = program_tails();
+
   function automatic logic [63:0] pf_word(pf_t value);
     return {{(64 - PF_W) {1'b0}}, value};
   endfunction
@@ -183,7 +203,7 @@ module ppy_loop_engine
   logic                     fll_enable;
   logic                     wiped;
 
-  assign current = PROGRAM[pc];
+  assign current = micro_op_t'({PROGRAM_HEAD[pc], PROGRAM_TAIL[pc]});
   assign operand_a = regs[current.source_a];
   assign operand_b = regs[current.source_b];
   assign hazard = pending[current.source_a] || pending[current.source_b] || pending[current.dest];
@@ -441,18 +461,18 @@ module ppy_loop_engine
     end
   end
 
-  // Gain table: registered ROM, then coefficient select
-  logic                          table_valid_q  [2];
-  reg_e                          table_dest_q   [2];
-  logic [$clog2(NUM_COEFFS)-1:0] table_index_q;
-  pf_t  [        NUM_COEFFS-1:0] table_coeffs;
-  logic [                  63:0] table_result_q;
+  // Gain table: registered banks, then bank select
+  logic        table_valid_q  [2];
+  reg_e        table_dest_q   [2];
+  pf_t         table_value;
+  logic [63:0] table_result_q;
 
   ppy_loop_gain_table u_gain_table (
       .clk   (clk),
       .enable(issue_table),
       .row   (operand_a[TABLE_ROW_W-1:0]),
-      .coeffs(table_coeffs)
+      .coeff (current.shift[$clog2(NUM_COEFFS)-1:0]),
+      .value (table_value)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -465,13 +485,10 @@ module ppy_loop_engine
   end
 
   always_ff @(posedge clk) begin
-    if (issue_table) begin
-      table_dest_q[0] <= current.dest;
-      table_index_q   <= current.shift[$clog2(NUM_COEFFS)-1:0];
-    end
+    if (issue_table) table_dest_q[0] <= current.dest;
     if (table_valid_q[0]) begin
       table_dest_q[1] <= table_dest_q[0];
-      table_result_q  <= pf_word(table_coeffs[table_index_q]);
+      table_result_q  <= pf_word(table_value);
     end
   end
 

@@ -172,6 +172,14 @@ void loops_model_init(const char *table_path) {
 
 void loops_model_reset() { states.clear(); }
 
+// Entry of the correction table; returns 0 outside it
+int loops_model_coeff(int row, int coeff, int *mantissa, int *exponent) {
+    if (!table_loaded || row < 0 || row >= ROWS || coeff < 0 || coeff >= 5) return 0;
+    *mantissa = int(table_coeffs[row][coeff].m);
+    *exponent = table_coeffs[row][coeff].e;
+    return 1;
+}
+
 // Returns 1 when the dump produces an update
 int loops_model_dump(int channel, int task, int flags, int carrier_freq, int code_rate, int ratio,
                      int pll_bw, int fll_bw, int dll_bw, int samples, int e_i, int e_q, int p_i,

@@ -7,6 +7,12 @@ module tb_loops;
 
   import "DPI-C" function void loops_model_init(input string table_path);
   import "DPI-C" function void loops_model_reset();
+  import "DPI-C" function int loops_model_coeff(
+    input  int row,
+    input  int coeff,
+    output int mantissa,
+    output int exponent
+  );
   import "DPI-C" function int loops_model_dump(
     input  int channel,
     input  int task_id,
@@ -61,6 +67,20 @@ module tb_loops;
       .loops_host_record_valid  (loops_host_record_valid),
       .host_loops_record_ready  (host_loops_record_ready),
       .loops_host_record        (loops_host_record)
+  );
+
+  // Second table instance for the readback test
+  logic                                                       table_enable = 1'b0;
+  logic               [       ppy_loops_pkg::TABLE_ROW_W-1:0] table_row = '0;
+  logic               [$clog2(ppy_loops_pkg::NUM_COEFFS)-1:0] table_coeff = '0;
+  ppy_loops_pkg::pf_t                                         table_value;
+
+  ppy_loop_gain_table u_table (
+      .clk   (core_clk),
+      .enable(table_enable),
+      .row   (table_row),
+      .coeff (table_coeff),
+      .value (table_value)
   );
 
   // Scoreboard
@@ -327,6 +347,45 @@ module tb_loops;
     verdict("core reset in mid-traffic", board.errors == start_errors && board.empty());
   endtask
 
+  // Every row and coefficient select of the banked table against the CSV,
+  // with zero outside the table
+  task automatic test_table_readback();
+    int errors = 0;
+    int rows = 1 << ppy_loops_pkg::TABLE_ROW_W;
+    int coeffs = 1 << $bits(table_coeff);
+    for (int row = 0; row < rows; row++) begin
+      for (int coeff = 0; coeff < coeffs; coeff++) begin
+        int mantissa = 0;
+        int exponent = 0;
+        ppy_loops_pkg::pf_t want = '0;
+        if (loops_model_coeff(row, coeff, mantissa, exponent) != 0) begin
+          want.mantissa = ppy_loops_pkg::MANT_W'(mantissa);
+          want.exponent = ppy_loops_pkg::EXP_W'(exponent);
+        end
+        table_enable <= 1'b1;
+        table_row    <= ppy_loops_pkg::TABLE_ROW_W'(row);
+        table_coeff  <= $bits(table_coeff)'(coeff);
+        @(posedge core_clk);
+        table_enable <= 1'b0;
+        // the value must hold while enable is low
+        @(posedge core_clk);
+        #0;
+        if (table_value !== want) begin
+          errors++;
+          if (errors < 10)
+            $display(
+                "ERROR table row %0d coefficient %0d: got %h, want %h",
+                row,
+                coeff,
+                table_value,
+                want
+            );
+        end
+      end
+    end
+    verdict($sformatf("gain table readback (%0d rows, %0d selects)", rows, coeffs), errors == 0);
+  endtask
+
   // Closed-loop impulse response; returns the measured Bn*T
   task automatic measure_bandwidth(bit code_loop, int bw, int samples, int updates,
                                    output real measured);
@@ -428,6 +487,7 @@ module tb_loops;
     core_rst_n <= 1'b1;
     @(posedge core_clk);
 
+    test_table_readback();
     test_random(3000);
     test_burst();
     test_records_off();
