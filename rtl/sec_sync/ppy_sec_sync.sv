@@ -80,6 +80,7 @@ module ppy_sec_sync
   logic          [      SEC_LEN_W-1:0] job_entry_q         [NUM_CHANNELS];
   logic          [                2:0] job_period_q        [NUM_CHANNELS];
   logic          [     FIFO_LEVEL_W:0] job_pending_q       [NUM_CHANNELS];
+  generation_t                         job_generation_q    [NUM_CHANNELS];
 
   logic                                long_busy_q;
   channel_t                            long_channel_q;
@@ -97,6 +98,7 @@ module ppy_sec_sync
   epoch_prompt_t                       prompt_s0;
   logic          [CHANNEL_INDEX_W-1:0] prompt_index;
   logic                                prompt_hit;
+  logic                                hit_waiting;
   logic          [      SEC_LEN_W-1:0] hit_entry;
   logic          [                2:0] hit_period;
   logic                                hit_last_entry;
@@ -181,11 +183,15 @@ module ppy_sec_sync
   assign prompt_index = channel_index(prompt_s0.channel);
   assign hit_entry = job_entry_q[prompt_index];
   assign hit_period = job_period_q[prompt_index];
+  // Until its first prompt is counted a job takes only prompts of its own
+  // generation. Ns is at least 2, so entry 0 of period 0 means nothing counted.
+  assign hit_waiting = (hit_entry == '0) && (hit_period == '0);
   assign prompt_hit = prompt_valid_s0 && (prompt_s0.channel < channel_t'(NUM_CHANNELS))
-      && (job_state_q[prompt_index] == JOB_ACCUM) && (job_task_q[prompt_index] == prompt_s0.task_id);
+      && (job_state_q[prompt_index] == JOB_ACCUM) && (job_task_q[prompt_index] == prompt_s0.task_id)
+      && (!hit_waiting || (job_generation_q[prompt_index] == prompt_s0.generation));
   assign hit_last_entry = (hit_entry == job_len_q[prompt_index] - SEC_LEN_W'(1));
   assign hit_last = hit_last_entry && (hit_period == job_k_q[prompt_index] - 3'd1);
-  assign hit_first_prompt = prompt_hit && (hit_entry == '0) && (hit_period == '0);
+  assign hit_first_prompt = prompt_hit && hit_waiting;
 
   // Scaling: prompt >>> 8 saturated to 16 bits
   logic signed [ACC_W-1:0] shifted;
@@ -260,6 +266,13 @@ module ppy_sec_sync
           job_period_q[job_index] <= '0;
         end
       end
+    end
+  end
+
+  // Start generation, read only while the job accumulates
+  always_ff @(posedge core_clk) begin
+    if (job_write && !mgr_sync_job.cancel) begin
+      job_generation_q[job_index] <= mgr_sync_job.generation;
     end
   end
 

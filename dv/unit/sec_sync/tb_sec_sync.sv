@@ -105,6 +105,8 @@ module tb_sec_sync;
     int id;
     int channel;
     int task_id;
+    int generation;
+    int prompt_generation;
     int len;
     int k;
     int slot;
@@ -133,6 +135,8 @@ module tb_sec_sync;
       this.len = len;
       this.k = k;
       this.slot = slot;
+      generation = 0;
+      prompt_generation = 0;
       code = new[len];
       prompts = new[len * k];
     endfunction
@@ -148,6 +152,14 @@ module tb_sec_sync;
 
   // Reference model from the arithmetic section: scale, fold, correlate, pick
   class sync_model;
+    // A job counts prompts of its task, the first one only with the job's
+    // generation and later ones with any generation
+    static function bit counts(sync_trial trial, int task_id, int generation);
+      if (trial == null || !trial.accepted || trial.sent >= trial.prompts.size()) return 0;
+      if ((task_id & 8'hff) != trial.task_id) return 0;
+      return trial.sent > 0 || (generation & 16'hffff) == trial.generation;
+    endfunction
+
     static function int scale(int prompt);
       int shifted = prompt >>> 8;
       if (shifted > 32767) return 32767;
@@ -289,12 +301,14 @@ module tb_sec_sync;
 
   // Drivers run between clock edges: inputs change at the falling edge, and
   // a ready read there is the value sampled at the next rising edge.
-  task automatic send_job(int channel, int task_id, int len, int k, int slot, bit cancel);
+  task automatic send_job(int channel, int task_id, int generation, int len, int k, int slot,
+                          bit cancel);
     sync_job_t job;
     bit taken;
     job.cancel         = cancel;
     job.channel        = channel_t'(channel);
     job.task_id        = task_t'(task_id);
+    job.generation     = generation_t'(generation);
     job.sec_slot       = SEC_SLOT_W'(slot);
     job.sec_len        = SEC_LEN_W'(len);
     job.k_periods      = 3'(k);
@@ -312,22 +326,23 @@ module tb_sec_sync;
     sync_model::run(trial);
     if (active[trial.channel] != null) fail("tb: channel busy at start");
     active[trial.channel] = trial;
-    send_job(trial.channel, trial.task_id, trial.len, trial.k, trial.slot, 0);
+    send_job(trial.channel, trial.task_id, trial.generation, trial.len, trial.k, trial.slot, 0);
     trial.accepted = 1;
   endtask
 
   // Cancels are only sent while the channel has no result on the ports
   task automatic cancel_channel(int channel);
-    send_job(channel, 0, 2, 1, 0, 1);
+    send_job(channel, 0, 0, 2, 1, 0, 1);
     active[channel] = null;
   endtask
 
   longint unsigned epoch_clock[NUM_CHANNELS];
 
-  task automatic send_prompt(int channel, int task_id, int value);
+  task automatic send_prompt(int channel, int task_id, int generation, int value);
     epoch_prompt_t prompt;
-    prompt.channel  = channel_t'(channel);
-    prompt.task_id  = task_t'(task_id);
+    prompt.channel    = channel_t'(channel);
+    prompt.task_id    = task_t'(task_id);
+    prompt.generation = generation_t'(generation);
     prompt.prompt_i = value;
     epoch_clock[channel] += 40920;
     prompt.epoch_time      = TIME_W'(epoch_clock[channel] + longint'(channel));
@@ -340,8 +355,28 @@ module tb_sec_sync;
   // Sends the trial's next prompt and notes the time of its first one
   task automatic next_prompt(sync_trial trial);
     if (trial.sent == 0) trial.first_time = epoch_clock[trial.channel] + 40920 + trial.channel;
-    send_prompt(trial.channel, trial.task_id, trial.prompts[trial.sent]);
+    send_prompt(trial.channel, trial.task_id, trial.prompt_generation, trial.prompts[trial.sent]);
     trial.sent++;
+  endtask
+
+  // A prompt outside the planned stimulus. The model decides whether the
+  // channel's job counts it, and a counted one becomes the job's next prompt.
+  task automatic send_extra_prompt(int channel, int task_id, int generation, int value);
+    sync_trial trial = (channel < NUM_CHANNELS) ? active[channel] : null;
+    if (sync_model::counts(trial, task_id, generation)) begin
+      trial.prompts[trial.sent] = value;
+      trial.prompt_generation   = generation;
+      sync_model::run(trial);
+      next_prompt(trial);
+    end else begin
+      send_prompt(channel, task_id, generation, value);
+    end
+  endtask
+
+  // A prompt of the job's task with an older generation than the job's
+  task automatic send_stale_prompt(sync_trial trial);
+    int generation = (trial.generation - 1 - int'($urandom_range(3))) & 16'hffff;
+    send_extra_prompt(trial.channel, trial.task_id, generation, $urandom());
   endtask
 
   task automatic wait_clocks(int clocks);
@@ -399,6 +434,8 @@ module tb_sec_sync;
     sync_trial trial;
     int slot = (len > SHORT_REGION) ? LONG_SLOT : channel;
     trial = new(next_id, channel, int'($urandom_range(255)), len, k, slot);
+    trial.generation = int'($urandom_range(16'hffff));
+    trial.prompt_generation = trial.generation;
     next_id++;
     trial.random_code();
     return trial;
@@ -418,6 +455,12 @@ module tb_sec_sync;
       index = index % running.size();
       trial = running[index];
       if (trial.sent < trial.prompts.size()) begin
+        // older generations before the start, and swaps that raise the
+        // generation during accumulation
+        if (trial.sent == 0 && $urandom_range(2) == 0) send_stale_prompt(trial);
+        if (trial.sent > 0 && $urandom_range(15) == 0) begin
+          trial.prompt_generation = (trial.prompt_generation + 1) & 16'hffff;
+        end
         next_prompt(trial);
         index++;
       end else begin
@@ -429,7 +472,7 @@ module tb_sec_sync;
             ? (active[channel].task_id + 1) % 256 : $urandom_range(
             255
         );
-        send_prompt(channel, task_id, $urandom());
+        send_extra_prompt(channel, task_id, $urandom_range(16'hffff), $urandom());
       end
       // Sustained prompts stay at least three clocks apart, the pool's rate for
       // a read-modify-write; the burst test covers back-to-back prompts.
@@ -638,7 +681,7 @@ module tb_sec_sync;
     start_trial(trial);
     repeat (20) next_prompt(trial);
     repeat (200) begin
-      send_prompt(40, (trial.task_id + 1) % 256, $urandom());
+      send_extra_prompt(40, (trial.task_id + 1) % 256, trial.generation, $urandom());
       wait_clocks(2);
     end
     wait_clocks(2000);
@@ -649,6 +692,60 @@ module tb_sec_sync;
     replacement.task_id = (trial.task_id + 1) % 256;
     fill_signal(replacement, 4000, 10000, 24, 1);
     run_single(replacement, 1);
+  endtask
+
+  // A job starts at the first prompt of its task that carries the job's
+  // generation. Older and newer generations before it are ignored, also in
+  // the clock of the job, and later prompts count whatever their generation.
+  task automatic test_generation_start();
+    sync_trial trial = new_trial(33, 20, 2);
+    epoch_prompt_t prompt;
+    fill_signal(trial, 4000, 10000, 6, 0);
+    start_trial(trial);
+    repeat (4) begin
+      send_stale_prompt(trial);
+      wait_clocks(3);
+    end
+    send_extra_prompt(33, trial.task_id, (trial.generation + 1) & 16'hffff, $urandom());
+    wait_clocks(3);
+    send_extra_prompt(33, (trial.task_id + 1) % 256, trial.generation, $urandom());
+    wait_clocks(3);
+
+    // swaps during accumulation, one of them to an older generation
+    repeat (10) next_prompt(trial);
+    trial.prompt_generation = (trial.generation + 1) & 16'hffff;
+    repeat (10) next_prompt(trial);
+    trial.prompt_generation = (trial.generation - 7) & 16'hffff;
+    repeat (5) next_prompt(trial);
+    trial.prompt_generation = (trial.generation + 2) & 16'hffff;
+    while (trial.sent < trial.prompts.size()) next_prompt(trial);
+    wait_done(trial, 100000);
+
+    // Generation 0 after 0xffff, with the older prompt in the clock of the job
+    trial = new_trial(34, 25, 1);
+    trial.generation = 0;
+    trial.prompt_generation = 0;
+    fill_signal(trial, 4000, 10000, 17, 1);
+    write_code(trial);
+    sync_model::run(trial);
+    active[34] = trial;
+    epoch_clock[34] += 40920;
+    prompt.channel         = 6'd34;
+    prompt.task_id         = task_t'(trial.task_id);
+    prompt.generation      = 16'hffff;
+    prompt.prompt_i        = $urandom();
+    prompt.epoch_time      = TIME_W'(epoch_clock[34] + 34);
+    corr_sync_prompt_valid = 1'b1;
+    corr_sync_prompt       = prompt;
+    send_job(34, trial.task_id, trial.generation, trial.len, trial.k, trial.slot, 0);
+    corr_sync_prompt_valid = 1'b0;
+    trial.accepted = 1;
+    send_stale_prompt(trial);
+    while (trial.sent < trial.prompts.size()) begin
+      next_prompt(trial);
+      wait_clocks(1);
+    end
+    wait_done(trial, 100000);
   endtask
 
   // A prompt in the same clock as the job counts for it, and a full burst of
@@ -665,11 +762,12 @@ module tb_sec_sync;
     epoch_clock[2] += 40920;
     prompt.channel         = 6'd2;
     prompt.task_id         = task_t'(trial.task_id);
+    prompt.generation      = generation_t'(trial.generation);
     prompt.prompt_i        = trial.prompts[0];
     prompt.epoch_time      = TIME_W'(trial.first_time);
     corr_sync_prompt_valid = 1'b1;
     corr_sync_prompt       = prompt;
-    send_job(2, trial.task_id, trial.len, trial.k, trial.slot, 0);
+    send_job(2, trial.task_id, trial.generation, trial.len, trial.k, trial.slot, 0);
     corr_sync_prompt_valid = 1'b0;
     trial.accepted = 1;
     trial.sent = 1;
@@ -813,6 +911,7 @@ module tb_sec_sync;
       "cancel": test_cancel();
       "long_busy": test_long_busy();
       "task_change": test_task_change();
+      "generation_start": test_generation_start();
       "same_clock_burst": test_same_clock_and_burst();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", name));
@@ -862,7 +961,15 @@ module tb_sec_sync;
       string cases[$];
       if (test_name == "all" || test_name == "random") cases.push_back("random");
       if (test_name == "all" || test_name == "corners") begin
-        cases = '{"tied_peaks", "cancel", "long_busy", "task_change", "same_clock_burst", "reset"};
+        cases = '{
+            "tied_peaks",
+            "cancel",
+            "long_busy",
+            "task_change",
+            "generation_start",
+            "same_clock_burst",
+            "reset"
+        };
         if (test_name == "all") cases.push_front("random");
       end
       if (cases.size() == 0) cases.push_back(test_name);
