@@ -1,4 +1,4 @@
-// Channel manager: executes TRK, RECFG, STOP and LATCH and keeps every
+// Channel manager: executes TRK, SYNC, RECFG, STOP and LATCH and keeps every
 // channel's state, settings, generation, task number and NCO words.
 //
 // A channel's shadow, NCO words, init and latch fields are never written while
@@ -40,12 +40,31 @@ module ppy_chan_mgr
     // Loop updates
     input  logic        loops_mgr_update_valid,
     output logic        mgr_loops_update_ready,
-    input  nco_update_t loops_mgr_update
+    input  nco_update_t loops_mgr_update,
+
+    // Search result table lookups for TRK from an ACQ
+    output logic                         mgr_search_lookup_valid,
+    output logic         [ACQ_TAG_W-1:0] mgr_search_lookup_tag,
+    output logic         [          1:0] mgr_search_lookup_peak,
+    input  logic                         search_mgr_lookup_valid,
+    input  logic                         search_mgr_lookup_found,
+    input  acq_handoff_t                 search_mgr_lookup,
+
+    // Secondary sync jobs and results
+    output logic         mgr_sync_job_valid,
+    input  logic         sync_mgr_job_ready,
+    output sync_job_t    mgr_sync_job,
+    input  logic         sync_mgr_long_busy,
+    input  logic         sync_mgr_result_valid,
+    output logic         mgr_sync_result_ready,
+    input  sync_result_t sync_mgr_result
 );
 
   logic                                core_ready;
 
   // Block tracking and slot protection
+  logic                                blocks_seen;
+  logic                                block_started;
   block_index_t                        block_now;
   block_index_t                        block_next;
   logic         [    NUM_CHANNELS-1:0] read_this_block;
@@ -68,6 +87,16 @@ module ppy_chan_mgr
   logic                                swap_at_sec_epoch;
   task_t                               update_task;
   logic                                update_write;
+  task_t                               task_id            [NUM_CHANNELS];
+  generation_t                         generation         [NUM_CHANNELS];
+  sec_cfg_t                            sec_active         [NUM_CHANNELS];
+  sync_phase_e                         sync_phase         [NUM_CHANNELS];
+  logic         [       SEC_LEN_W-1:0] sync_advance       [NUM_CHANNELS];
+  logic                                long_claim;
+  logic                                cancel_pending;
+  logic                                cancel_request;
+  logic                                wipe_write_valid;
+  wipe_write_t                         wipe_write;
 
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -80,6 +109,11 @@ module ppy_chan_mgr
   logic                                swap_fifo_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Read by the unit testbench only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [    NUM_CHANNELS-1:0] result_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Ready after reset
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) core_ready <= 1'b0;
@@ -89,11 +123,15 @@ module ppy_chan_mgr
   // Block tracking
   assign block_next = corr_mgr_block_valid ? corr_mgr_block : block_now;
 
+  assign block_started = blocks_seen || corr_mgr_block_valid;
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
+      blocks_seen <= 1'b0;
       block_now <= '0;
       read_this_block <= '0;
     end else begin
+      if (corr_mgr_block_valid) blocks_seen <= 1'b1;
       if (corr_mgr_block_valid) begin
         block_now <= corr_mgr_block;
         read_this_block <= read_mask;
@@ -130,8 +168,9 @@ module ppy_chan_mgr
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       guarded_write_mask[c] = latch_write_mask[c]
-          || ((cmd_write.recfg || cmd_write.stop || cmd_write.start)
+          || ((cmd_write.recfg || cmd_write.stop || cmd_write.start || cmd_write.sync)
               && cmd_write.channel == CHAN_W'(c))
+          || (wipe_write_valid && wipe_write.channel == CHAN_W'(c))
           || (land_enable && stage.channel == CHAN_W'(c))
           || (update_write && loops_mgr_update.channel == CHAN_W'(c));
     end
@@ -141,27 +180,36 @@ module ppy_chan_mgr
   ppy_chan_mgr_exec #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_exec (
-      .core_clk          (core_clk),
-      .core_rst_n        (core_rst_n),
-      .core_ready        (core_ready),
-      .host_mgr_cmd_valid(host_mgr_cmd_valid),
-      .mgr_host_cmd_ready(mgr_host_cmd_ready),
-      .host_mgr_cmd      (host_mgr_cmd),
-      .mgr_host_ack_valid(mgr_host_ack_valid),
-      .host_mgr_ack_ready(host_mgr_ack_ready),
-      .mgr_host_ack      (mgr_host_ack),
-      .block_now         (block_now),
-      .block_next        (block_next),
-      .read_this_block   (read_this_block),
-      .protected_mask    (protected_mask),
-      .cmd_channel       (cmd_channel),
-      .cmd_view          (cmd_view),
-      .latch_block       (latch_block),
-      .running_at_latch  (running_at_latch),
-      .latch_write_mask  (latch_write_mask),
-      .cmd_write         (cmd_write),
-      .land_enable       (land_enable),
-      .stage             (stage)
+      .core_clk               (core_clk),
+      .core_rst_n             (core_rst_n),
+      .core_ready             (core_ready),
+      .host_mgr_cmd_valid     (host_mgr_cmd_valid),
+      .mgr_host_cmd_ready     (mgr_host_cmd_ready),
+      .host_mgr_cmd           (host_mgr_cmd),
+      .mgr_host_ack_valid     (mgr_host_ack_valid),
+      .host_mgr_ack_ready     (host_mgr_ack_ready),
+      .mgr_host_ack           (mgr_host_ack),
+      .block_started          (block_started),
+      .block_now              (block_now),
+      .block_next             (block_next),
+      .read_this_block        (read_this_block),
+      .protected_mask         (protected_mask),
+      .cmd_channel            (cmd_channel),
+      .cmd_view               (cmd_view),
+      .latch_block            (latch_block),
+      .running_at_latch       (running_at_latch),
+      .latch_write_mask       (latch_write_mask),
+      .mgr_search_lookup_valid(mgr_search_lookup_valid),
+      .mgr_search_lookup_tag  (mgr_search_lookup_tag),
+      .mgr_search_lookup_peak (mgr_search_lookup_peak),
+      .search_mgr_lookup_valid(search_mgr_lookup_valid),
+      .search_mgr_lookup_found(search_mgr_lookup_found),
+      .search_mgr_lookup      (search_mgr_lookup),
+      .long_claim             (long_claim),
+      .cancel_pending         (cancel_pending),
+      .cmd_write              (cmd_write),
+      .land_enable            (land_enable),
+      .stage                  (stage)
   );
 
   // Channel state
@@ -183,11 +231,18 @@ module ppy_chan_mgr
       .update_write         (update_write),
       .latch_write_mask     (latch_write_mask),
       .latch_block          (latch_block),
+      .wipe_write_valid     (wipe_write_valid),
+      .wipe_write           (wipe_write),
+      .sync_phase           (sync_phase),
+      .sync_advance         (sync_advance),
       .cmd_channel          (cmd_channel),
       .cmd_view             (cmd_view),
       .running_at_latch     (running_at_latch),
       .update_task          (update_task),
       .swap_at_sec_epoch    (swap_at_sec_epoch),
+      .task_id              (task_id),
+      .generation           (generation),
+      .sec_active           (sec_active),
       .shadow_pending       (shadow_pending),
       .shadow_version       (shadow_version),
       .init_pending         (init_pending),
@@ -209,6 +264,39 @@ module ppy_chan_mgr
       .update_write          (update_write),
       .protected_mask        (protected_mask),
       .land_enable           (land_enable)
+  );
+
+  // Secondary sync side
+  ppy_chan_mgr_sync #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_sync (
+      .core_clk             (core_clk),
+      .core_rst_n           (core_rst_n),
+      .core_ready           (core_ready),
+      .mgr_sync_job_valid   (mgr_sync_job_valid),
+      .sync_mgr_job_ready   (sync_mgr_job_ready),
+      .mgr_sync_job         (mgr_sync_job),
+      .sync_mgr_long_busy   (sync_mgr_long_busy),
+      .sync_mgr_result_valid(sync_mgr_result_valid),
+      .mgr_sync_result_ready(mgr_sync_result_ready),
+      .sync_mgr_result      (sync_mgr_result),
+      .cmd_write            (cmd_write),
+      .swap_write           (swap_write),
+      .swap                 (corr_mgr_swap),
+      .land_enable          (land_enable),
+      .protected_mask       (protected_mask),
+      .shadow_pending       (shadow_pending),
+      .task_id              (task_id),
+      .generation           (generation),
+      .sec_active           (sec_active),
+      .sync_phase           (sync_phase),
+      .sync_advance         (sync_advance),
+      .long_claim           (long_claim),
+      .cancel_pending       (cancel_pending),
+      .cancel_request       (cancel_request),
+      .wipe_write_valid     (wipe_write_valid),
+      .wipe_write           (wipe_write),
+      .result_drop          (result_drop)
   );
 
   // SWAP records

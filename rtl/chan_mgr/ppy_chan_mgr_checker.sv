@@ -1,6 +1,7 @@
 // Channel manager assertions, bound into every ppy_chan_mgr instance
 module ppy_chan_mgr_checker
   import ppy_pkg::*;
+  import ppy_chan_mgr_pkg::*;
 #(
     parameter int NUM_CHANNELS = 48
 ) (
@@ -27,6 +28,15 @@ module ppy_chan_mgr_checker
     input logic         update_valid,
     input logic         update_ready,
     input nco_update_t  update,
+    input logic         lookup_valid,
+    input logic         lookup_answer_valid,
+    input logic         job_valid,
+    input logic         job_ready,
+    input sync_job_t    job,
+    input logic         long_busy,
+    input logic         wipe_write_valid,
+    input logic         cancel_pending,
+    input logic         cancel_request,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic                                update_match,
@@ -54,10 +64,11 @@ module ppy_chan_mgr_checker
   logic    [NUM_CHANNELS-1:0] held_mask;
   logic    [NUM_CHANNELS-1:0] held_busy_seen;
   logic    [             1:0] outstanding;
-  logic    [    CMD_ID_W-1:0] expected_id    [2];
-  opcode_e                    expected_opcode[2];
+  logic    [    CMD_ID_W-1:0] expected_id        [2];
+  opcode_e                    expected_opcode    [2];
   logic                       cmd_taken;
   logic                       ack_taken;
+  logic                       lookup_outstanding;
 
   always_comb begin
     busy_mask = '0;
@@ -166,6 +177,39 @@ module ppy_chan_mgr_checker
                    && init_pending[INDEX_W'(slot_channel)] |-> init_block[INDEX_W'(slot_channel)] >= block_now)
   else $error("channel %0d read after its start block", slot_channel);
 
+  // One result table lookup at a time, each answered once
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) lookup_outstanding <= 1'b0;
+    else if (lookup_valid) lookup_outstanding <= 1'b1;
+    else if (lookup_answer_valid) lookup_outstanding <= 1'b0;
+  end
+
+  lookup_one_at_a_time :
+  assert property (lookup_valid |-> !lookup_outstanding)
+  else $error("result table lookup issued while one is outstanding");
+
+  lookup_answer_expected :
+  assert property (lookup_answer_valid |-> lookup_outstanding)
+  else $error("result table answer with no lookup outstanding");
+
+  // Sync job port
+  job_held :
+  assert property (job_valid && !job_ready |=> job_valid && $stable(job))
+  else $error("sync job dropped or changed before it was taken");
+
+  long_job_not_while_busy :
+  assert property (job_valid && job_ready && !job.cancel
+                   && (job.sec_len > SEC_LEN_W'(SYNC_REGION_ENTRIES)) |-> !long_busy)
+  else $error("long sync job for channel %0d sent while the spare regions are busy", job.channel);
+
+  cancel_not_lost :
+  assert property (cancel_request |-> !cancel_pending)
+  else $error("sync cancel requested while the previous one still waits");
+
+  wipe_with_bank_port :
+  assert property (wipe_write_valid |-> !land_enable)
+  else $error("wipe shadow written in the clock a TRK lands");
+
   start_lands_in_time :
   assert property (land_enable |-> (stage_start_block > block_now)
                    || ((stage_start_block == block_now) && !read_this_block[INDEX_W'(stage_channel)]))
@@ -176,36 +220,45 @@ endmodule
 bind ppy_chan_mgr ppy_chan_mgr_checker #(
     .NUM_CHANNELS(NUM_CHANNELS)
 ) u_checker (
-    .core_clk          (core_clk),
-    .core_rst_n        (core_rst_n),
-    .cmd_valid         (host_mgr_cmd_valid),
-    .cmd_ready         (mgr_host_cmd_ready),
-    .cmd               (host_mgr_cmd),
-    .ack_valid         (mgr_host_ack_valid),
-    .ack_ready         (host_mgr_ack_ready),
-    .ack               (mgr_host_ack),
-    .record_valid      (mgr_host_record_valid),
-    .record_ready      (host_mgr_record_ready),
-    .record            (mgr_host_record),
-    .slot_read         (corr_mgr_slot_read),
-    .slot_channel      (corr_mgr_slot_channel),
-    .slot_busy         (corr_mgr_slot_busy),
-    .slot_busy_channel (corr_mgr_slot_busy_channel),
-    .swap_valid        (corr_mgr_swap_valid),
-    .swap              (corr_mgr_swap),
-    .update_valid      (loops_mgr_update_valid),
-    .update_ready      (mgr_loops_update_ready),
-    .update            (loops_mgr_update),
-    .update_match      (update_match),
-    .guarded_write_mask(guarded_write_mask),
-    .block_now         (block_now),
-    .read_this_block   (read_this_block),
-    .shadow_pending    (shadow_pending),
-    .shadow_version    (shadow_version),
-    .init_pending      (init_pending),
-    .init_block        (init_block),
-    .swap_fifo_full    (swap_fifo_full),
-    .land_enable       (land_enable),
-    .stage_channel     (stage.channel),
-    .stage_start_block (stage.start_block)
+    .core_clk           (core_clk),
+    .core_rst_n         (core_rst_n),
+    .cmd_valid          (host_mgr_cmd_valid),
+    .cmd_ready          (mgr_host_cmd_ready),
+    .cmd                (host_mgr_cmd),
+    .ack_valid          (mgr_host_ack_valid),
+    .ack_ready          (host_mgr_ack_ready),
+    .ack                (mgr_host_ack),
+    .record_valid       (mgr_host_record_valid),
+    .record_ready       (host_mgr_record_ready),
+    .record             (mgr_host_record),
+    .slot_read          (corr_mgr_slot_read),
+    .slot_channel       (corr_mgr_slot_channel),
+    .slot_busy          (corr_mgr_slot_busy),
+    .slot_busy_channel  (corr_mgr_slot_busy_channel),
+    .swap_valid         (corr_mgr_swap_valid),
+    .swap               (corr_mgr_swap),
+    .update_valid       (loops_mgr_update_valid),
+    .update_ready       (mgr_loops_update_ready),
+    .update             (loops_mgr_update),
+    .lookup_valid       (mgr_search_lookup_valid),
+    .lookup_answer_valid(search_mgr_lookup_valid),
+    .job_valid          (mgr_sync_job_valid),
+    .job_ready          (sync_mgr_job_ready),
+    .job                (mgr_sync_job),
+    .long_busy          (sync_mgr_long_busy),
+    .wipe_write_valid   (wipe_write_valid),
+    .cancel_pending     (cancel_pending),
+    .cancel_request     (cancel_request),
+    .update_match       (update_match),
+    .guarded_write_mask (guarded_write_mask),
+    .block_now          (block_now),
+    .read_this_block    (read_this_block),
+    .shadow_pending     (shadow_pending),
+    .shadow_version     (shadow_version),
+    .init_pending       (init_pending),
+    .init_block         (init_block),
+    .swap_fifo_full     (swap_fifo_full),
+    .land_enable        (land_enable),
+    .stage_channel      (stage.channel),
+    .stage_start_block  (stage.start_block)
 );

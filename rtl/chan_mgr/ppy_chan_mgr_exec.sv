@@ -6,6 +6,8 @@
 // armed channel has been written. An accepted TRK is parked in a one-entry
 // start stage and lands once the correlator has read the channel for the last
 // block of the old task, which keeps a re-tasked channel running until then.
+// A TRK from an ACQ result first looks its tag up in the search's table and
+// then runs exactly as an explicit TRK with the looked-up parameters.
 module ppy_chan_mgr_exec
   import ppy_pkg::*;
   import ppy_chan_mgr_pkg::*;
@@ -25,6 +27,7 @@ module ppy_chan_mgr_exec
     output ack_t mgr_host_ack,
 
     // Block and slot protection
+    input logic                            block_started,
     input block_index_t                    block_now,
     input block_index_t                    block_next,
     input logic         [NUM_CHANNELS-1:0] read_this_block,
@@ -38,6 +41,18 @@ module ppy_chan_mgr_exec
     output block_index_t                    latch_block,
     input  logic         [NUM_CHANNELS-1:0] running_at_latch,
     output logic         [NUM_CHANNELS-1:0] latch_write_mask,
+
+    // Search result table
+    output logic                         mgr_search_lookup_valid,
+    output logic         [ACQ_TAG_W-1:0] mgr_search_lookup_tag,
+    output logic         [          1:0] mgr_search_lookup_peak,
+    input  logic                         search_mgr_lookup_valid,
+    input  logic                         search_mgr_lookup_found,
+    input  acq_handoff_t                 search_mgr_lookup,
+
+    // Sync side
+    input logic long_claim,
+    input logic cancel_pending,
 
     // Channel writes
     output cmd_write_t   cmd_write,
@@ -53,6 +68,9 @@ module ppy_chan_mgr_exec
   localparam int TCOH_PRODUCT_W = LEN_SPC_W + TCOH_W;
   localparam int BW_PRODUCT_W = BW_W + TCOH_SAMPLES_W;
   localparam int MAX_BW_PRODUCT = 163_680_000;
+  localparam int SEC_SPACE_W = SEC_SLOT_W + 7 + 1;
+  localparam int SEC_SPACE_BITS = SECONDARY_WORDS * WORD_W;
+  localparam int MIN_SEC_LEN = 2;
 
   typedef enum logic [2:0] {
     EX_IDLE,
@@ -60,13 +78,14 @@ module ppy_chan_mgr_exec
     EX_CHECK,
     EX_TRK,
     EX_COMMIT,
-    EX_LATCH
+    EX_LATCH,
+    EX_LOOKUP
   } exec_state_e;
 
   exec_state_e                                 exec_state;
   cmd_t                                        cmd_q;
   logic           [                 ARG_W-1:0] arg0;
-  // Only the TRK, RECFG and STOP fields of the argument words are used
+  // Only the TRK, RECFG, SYNC and STOP fields of the argument words are used
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [                 ARG_W-1:0] arg1;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -89,10 +108,21 @@ module ppy_chan_mgr_exec
   logic                                        start_enter;
   ack_status_e                                 recfg_status;
   ack_status_e                                 trk_precheck_status;
+  ack_status_e                                 sync_status;
+  logic                                        sync_write;
+  logic                                        sync_busy;
   logic                                        cmd_from_acq;
   logic           [                CHIP_W-1:0] cmd_len;
   logic           [           CODE_SLOT_W-1:0] cmd_code_slot;
   logic           [                CHIP_W-1:0] cmd_ref_chip;
+  logic           [           CODE_FRAC_W-1:0] cmd_ref_frac;
+  logic           [                FREQ_W-1:0] cmd_doppler;
+  logic           [                 ARG_W-1:0] cmd_ref_time;
+  logic           [            SEC_SLOT_W-1:0] cmd_sec_slot;
+  logic           [             SEC_LEN_W-1:0] cmd_sec_len;
+  logic           [                       2:0] cmd_sec_k;
+  logic           [           SEC_SPACE_W-1:0] cmd_sec_end;
+  logic                                        sec_code_bad;
   logic           [             SPACING_W-1:0] cmd_early_spacing;
   logic           [             SPACING_W-1:0] cmd_very_early_spacing;
   logic           [                TCOH_W-1:0] cmd_tcoh;
@@ -104,6 +134,13 @@ module ppy_chan_mgr_exec
   logic                                        spacing_bad;
   loop_cfg_t                                   cmd_loop;
   chan_settings_t                              cmd_settings;
+
+  // Handoff from the search's result table
+  logic                                        handoff_found_q;
+  // The reference time is used modulo 2^32
+  /* verilator lint_off UNUSEDSIGNAL */
+  acq_handoff_t                                handoff_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Loop settings check pipeline
   logic           [$clog2(CHECK_STAGES+1)-1:0] check_count;
@@ -143,24 +180,35 @@ module ppy_chan_mgr_exec
   assign cmd_in_range = cmd_channel < CHAN_W'(NUM_CHANNELS);
   assign cmd_index = cmd_in_range ? INDEX_W'(cmd_channel) : '0;
   assign cmd_from_acq = arg0[11];
-  assign cmd_code_slot = arg0[23:16];
-  assign cmd_len = arg1[CHIP_W-1:0];
+  assign cmd_code_slot = cmd_from_acq ? handoff_q.code_slot : arg0[23:16];
+  assign cmd_len = cmd_from_acq ? handoff_q.code_len : arg1[CHIP_W-1:0];
   assign cmd_early_spacing = arg1[20:16];
   assign cmd_very_early_spacing = arg1[28:24];
-  assign cmd_ref_chip = arg2[31:18];
+  assign cmd_ref_chip = cmd_from_acq ? handoff_q.chip : arg2[31:18];
+  assign cmd_ref_frac = cmd_from_acq ? handoff_q.frac : {arg2[17:0], 14'b0};
+  assign cmd_doppler = cmd_from_acq ? handoff_q.doppler : cmd_q.args[3];
+  assign cmd_ref_time = cmd_from_acq ? handoff_q.ref_time[ARG_W-1:0] : cmd_q.args[4];
+  assign cmd_sec_slot = arg1[SEC_SLOT_W-1:0];
+  assign cmd_sec_len = arg1[16+:SEC_LEN_W];
+  assign cmd_sec_k = arg1[30:28];
   assign cmd_tcoh = arg5[7:0];
   assign cmd_pll_bw = arg5[15:8];
   assign cmd_fll_bw = arg5[23:16];
   assign cmd_dll_bw = arg5[31:24];
   assign cmd_channel_staged = stage_valid && (stage.channel == cmd_channel);
   assign channel_command = (cmd_q.opcode == OP_TRK) || (cmd_q.opcode == OP_RECFG)
-      || (cmd_q.opcode == OP_STOP);
+      || (cmd_q.opcode == OP_STOP) || (cmd_q.opcode == OP_SYNC);
   assign cmd_protected = channel_command && cmd_in_range && protected_mask[cmd_index];
 
   assign cmd_code_end = CODE_SPACE_W'({cmd_code_slot, 11'b0}) + CODE_SPACE_W'(cmd_len);
   assign code_bad = (cmd_len == '0) || (cmd_code_end > CODE_SPACE_W'(CODE_SPACE_CHIPS))
       || (cmd_ref_chip >= cmd_len);
   assign spacing_bad = cmd_early_spacing > cmd_very_early_spacing;
+
+  assign cmd_sec_end = SEC_SPACE_W'({cmd_sec_slot, 7'b0}) + SEC_SPACE_W'(cmd_sec_len);
+  assign sec_code_bad = (cmd_sec_len < SEC_LEN_W'(MIN_SEC_LEN))
+      || (cmd_sec_len > SEC_LEN_W'(MAX_SEC_LEN))
+      || (cmd_sec_end > SEC_SPACE_W'(SEC_SPACE_BITS)) || (cmd_sec_k == '0);
 
   assign cmd_loop = '{
           tcoh_samples: tcoh_samples,
@@ -181,10 +229,14 @@ module ppy_chan_mgr_exec
     cmd_settings.code.code_slot = cmd_code_slot;
   end
 
-  // TRK checks ahead of the arithmetic, in the specification's order
+  // TRK checks ahead of the arithmetic, in the specification's order. The
+  // descriptor of a TRK from an ACQ result must be the one the ACQ used,
+  // because the handoff phase was worked out with its chip rate.
   always_comb begin
     if (cmd_q.desc.samples_per_chip == '0) trk_precheck_status = ACK_BAD_DESCRIPTOR;
-    else if (cmd_from_acq) trk_precheck_status = ACK_TAG_NOT_FOUND;
+    else if (cmd_from_acq && !handoff_found_q) trk_precheck_status = ACK_TAG_NOT_FOUND;
+    else if (cmd_from_acq && (handoff_q.desc_index != arg0[10:8]))
+      trk_precheck_status = ACK_BAD_DESCRIPTOR;
     else if (code_bad) trk_precheck_status = ACK_BAD_CODE;
     else if (spacing_bad) trk_precheck_status = ACK_BAD_SPACING;
     else if (tcoh_bad) trk_precheck_status = ACK_BAD_TCOH;
@@ -201,8 +253,25 @@ module ppy_chan_mgr_exec
     else if ((cmd_view.state == CHAN_SYNCING) && (cmd_tcoh != cmd_view.tcoh_periods))
       recfg_status = ACK_SYNC_TCOH;
     else if (arg0[8] && !cmd_view.sec_wipe) recfg_status = ACK_NOT_WIPED;
+    else if (sync_busy) recfg_status = ACK_BUSY;
     else if (cmd_view.shadow_pending) recfg_status = ACK_OK_REPLACED;
     else recfg_status = ACK_OK;
+  end
+
+  // The shadow belongs to the sync while its restart or wipe is pending
+  assign sync_busy = cmd_view.sync_phase inside {SYNC_RESTART, SYNC_RESULT, SYNC_WIPE};
+
+  // SYNC checks, taken when the channel is free. A RECFG still pending holds
+  // the shadow, so the SYNC is turned away as busy rather than replacing it.
+  always_comb begin
+    if (cmd_view.state != CHAN_TRACKING) sync_status = ACK_BAD_STATE;
+    else if (cmd_view.tcoh_periods != TCOH_W'(1)) sync_status = ACK_SYNC_TCOH;
+    else if (sec_code_bad) sync_status = ACK_BAD_CODE;
+    else if (tcoh_bad) sync_status = ACK_BAD_TCOH;
+    else if (bandwidth_bad) sync_status = ACK_BAD_BANDWIDTH;
+    else if (cmd_view.shadow_pending) sync_status = ACK_BUSY;
+    else if ((cmd_sec_len > SEC_LEN_W'(SYNC_REGION_ENTRIES)) && long_claim) sync_status = ACK_BUSY;
+    else sync_status = ACK_OK;
   end
 
   // Loop settings check
@@ -234,11 +303,13 @@ module ppy_chan_mgr_exec
   assign mgr_host_cmd_ready = core_ready && (exec_state == EX_IDLE);
 
   // A RECFG also waits for a clock in which no TRK lands, as both write the
-  // settings bank RAM.
+  // settings bank RAM. STOP and TRK wait for the cancel register, which holds
+  // one sync cancel at a time.
   always_comb begin
     commit_fire = 1'b0;
     if (exec_state == EX_COMMIT && !mgr_host_ack_valid && !trk_retry) begin
-      commit_fire = !cmd_protected && !((cmd_q.opcode == OP_RECFG) && land_enable);
+      commit_fire = !cmd_protected && !((cmd_q.opcode == OP_RECFG) && land_enable)
+          && !(((cmd_q.opcode == OP_STOP) || (cmd_q.opcode == OP_TRK)) && cancel_pending);
     end
   end
 
@@ -258,6 +329,8 @@ module ppy_chan_mgr_exec
   assign stop_write = commit_fire && (cmd_q.opcode == OP_STOP) && cmd_in_range
       && (status_q == ACK_OK) && (cmd_view.state != CHAN_IDLE);
   assign start_enter = commit_fire && (cmd_q.opcode == OP_TRK) && (status_q == ACK_OK);
+  assign sync_write = commit_fire && (cmd_q.opcode == OP_SYNC) && cmd_in_range
+      && (status_q == ACK_OK) && (sync_status == ACK_OK);
   assign trk_start = (exec_state == EX_CHECK) && (check_count == '0)
       && (cmd_q.opcode == OP_TRK) && (trk_precheck_status == ACK_OK);
 
@@ -265,14 +338,30 @@ module ppy_chan_mgr_exec
           recfg: recfg_write,
           stop: stop_write,
           start: start_enter,
+          sync: sync_write,
           channel: cmd_channel,
           at_sec_epoch: arg0[8],
           shadow: '{
               very_early_spacing: cmd_very_early_spacing,
               early_spacing: cmd_early_spacing,
               loop: cmd_loop
-          }
+          },
+          sync_sec: '{polarity: 1'b0, wipe: 1'b0, len: cmd_sec_len, slot: cmd_sec_slot},
+          sync_k: cmd_sec_k
       };
+
+  // Result table lookup, answered in a later clock
+  assign mgr_search_lookup_valid = (exec_state == EX_DECODE) && (cmd_q.opcode == OP_TRK)
+      && cmd_in_range && !stage_valid && cmd_from_acq;
+  assign mgr_search_lookup_tag = arg2[ACQ_TAG_W-1:0];
+  assign mgr_search_lookup_peak = arg2[17:16];
+
+  always_ff @(posedge core_clk) begin
+    if (exec_state == EX_LOOKUP && search_mgr_lookup_valid) begin
+      handoff_found_q <= search_mgr_lookup_found;
+      handoff_q <= search_mgr_lookup;
+    end
+  end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -295,10 +384,10 @@ module ppy_chan_mgr_exec
                 status_q   <= ACK_BAD_CHANNEL;
                 exec_state <= EX_COMMIT;
               end else if (!stage_valid) begin
-                exec_state <= EX_CHECK;
+                exec_state <= cmd_from_acq ? EX_LOOKUP : EX_CHECK;
               end
             end
-            OP_RECFG: begin
+            OP_RECFG, OP_SYNC: begin
               if (!cmd_in_range) begin
                 status_q   <= ACK_BAD_CHANNEL;
                 exec_state <= EX_COMMIT;
@@ -319,10 +408,6 @@ module ppy_chan_mgr_exec
               latch_residual <= NUM_CHANNELS'({arg1[15:0], arg0});
               exec_state <= EX_LATCH;
             end
-            OP_ACQ, OP_ABORT, OP_SYNC: begin
-              status_q   <= ACK_UNSUPPORTED;
-              exec_state <= EX_COMMIT;
-            end
             default: begin
               status_q   <= ACK_BAD_OPCODE;
               exec_state <= EX_COMMIT;
@@ -339,6 +424,10 @@ module ppy_chan_mgr_exec
           end else begin
             exec_state <= EX_COMMIT;
           end
+        end
+
+        EX_LOOKUP: begin
+          if (search_mgr_lookup_valid) exec_state <= EX_CHECK;
         end
 
         EX_TRK: begin
@@ -374,14 +463,17 @@ module ppy_chan_mgr_exec
     if (host_mgr_cmd_valid && mgr_host_cmd_ready) cmd_q <= host_mgr_cmd;
   end
 
+  // Before the first block is announced, block 0 has not started and is the
+  // one a LATCH names.
   always_ff @(posedge core_clk) begin
     if (exec_state == EX_DECODE || trk_retry) begin
       start_block_q <= block_now + BLOCK_INDEX_W'(2);
-      latch_block <= block_next + BLOCK_INDEX_W'(1);
+      latch_block <= block_started ? block_next + BLOCK_INDEX_W'(1) : block_next;
       check_len <= (cmd_q.opcode == OP_TRK) ? cmd_len : cmd_view.code_len;
       check_spc <= (cmd_q.opcode == OP_TRK) ? cmd_q.desc.samples_per_chip
           : cmd_view.samples_per_chip;
     end
+    if (exec_state == EX_LOOKUP) check_len <= search_mgr_lookup.code_len;
   end
 
   // Acknowledgments
@@ -413,19 +505,16 @@ module ppy_chan_mgr_exec
           end
         end
         OP_RECFG: begin
-          if (status_q == ACK_OK) begin
-            mgr_host_ack.status <= recfg_status;
-            if (recfg_write) mgr_host_ack.detail <= 16'(cmd_view.shadow_version + 1'b1);
-          end
+          if (status_q == ACK_OK) mgr_host_ack.status <= recfg_status;
         end
         OP_STOP: begin
           if (stop_write) mgr_host_ack.generation <= cmd_view.generation + 1'b1;
         end
-        OP_LATCH: begin
-          mgr_host_ack.status <= ACK_OK;
-          mgr_host_ack.start_block <= latch_block;
+        OP_SYNC: begin
+          if (status_q == ACK_OK) mgr_host_ack.status <= sync_status;
         end
-        default: ;
+        OP_LATCH: mgr_host_ack.status <= ACK_OK;
+        default:  ;
       endcase
     end
   end
@@ -435,14 +524,14 @@ module ppy_chan_mgr_exec
       .core_clk       (core_clk),
       .core_rst_n     (core_rst_n),
       .start          (trk_start),
-      .doppler        (cmd_q.args[3]),
+      .doppler        (cmd_doppler),
       .carrier_ratio  (cmd_q.desc.carrier_ratio),
       .chip_rate_word (cmd_q.desc.chip_rate_word),
       .if_word        (cmd_q.desc.if_word),
       .code_len       (cmd_len),
       .ref_chip       (cmd_ref_chip),
-      .ref_frac       ({arg2[17:0], 14'b0}),
-      .ref_time       (cmd_q.args[4]),
+      .ref_frac       (cmd_ref_frac),
+      .ref_time       (cmd_ref_time),
       .start_sample   ({start_block_q[FREQ_W-11:0], 10'b0}),
       .done           (trk_done),
       .rate_bad       (trk_rate_bad),

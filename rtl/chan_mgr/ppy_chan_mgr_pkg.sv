@@ -9,6 +9,27 @@ package ppy_chan_mgr_pkg;
     CHAN_SYNCING  = 2'd2
   } chan_state_e;
 
+  // A secondary code longer than one pool region needs the sync unit's spare regions
+  localparam int SYNC_REGION_ENTRIES = 128;
+
+  // Secondary sync progress of one channel
+  typedef enum logic [2:0] {
+    SYNC_NONE    = 3'd0,
+    SYNC_RESTART = 3'd1,
+    SYNC_JOB     = 3'd2,
+    SYNC_RUN     = 3'd3,
+    SYNC_RESULT  = 3'd4,
+    SYNC_WIPE    = 3'd5
+  } sync_phase_e;
+
+  // Secondary code settings, kept in flops for the active and the shadow side
+  typedef struct packed {
+    logic                  polarity;
+    logic                  wipe;
+    logic [SEC_LEN_W-1:0]  len;
+    logic [SEC_SLOT_W-1:0] slot;
+  } sec_cfg_t;
+
   // Fields a RECFG replaces, the rest of the shadow is the active settings
   typedef struct packed {
     logic [SPACING_W-1:0] very_early_spacing;
@@ -49,15 +70,15 @@ package ppy_chan_mgr_pkg;
 
   // What the executor sees of the channel a command names
   typedef struct packed {
-    chan_state_e                 state;
-    logic [CHIP_W-1:0]           code_len;
-    logic [TCOH_W-1:0]           tcoh_periods;
-    logic                        sec_wipe;
-    logic [SPC_IN_W-1:0]         samples_per_chip;
-    logic                        shadow_pending;
-    logic [SHADOW_VERSION_W-1:0] shadow_version;
-    generation_t                 generation;
-    task_t                       task_id;
+    chan_state_e         state;
+    sync_phase_e         sync_phase;
+    logic [CHIP_W-1:0]   code_len;
+    logic [TCOH_W-1:0]   tcoh_periods;
+    logic                sec_wipe;
+    logic [SPC_IN_W-1:0] samples_per_chip;
+    logic                shadow_pending;
+    generation_t         generation;
+    task_t               task_id;
   } chan_view_t;
 
   // Channel writes decided by the executor
@@ -65,9 +86,19 @@ package ppy_chan_mgr_pkg;
     logic           recfg;
     logic           stop;
     logic           start;
+    logic           sync;
     channel_t       channel;
     logic           at_sec_epoch;
     shadow_fields_t shadow;
+    sec_cfg_t       sync_sec;
+    logic [2:0]     sync_k;
   } cmd_write_t;
+
+  // Wipe shadow written once a sync result is in and the shadow is free
+  typedef struct packed {
+    channel_t  channel;
+    logic      polarity;
+    loop_cfg_t loop;
+  } wipe_write_t;
 
 endpackage

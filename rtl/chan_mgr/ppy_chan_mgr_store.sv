@@ -2,10 +2,12 @@
 //
 // Control state sits in flops and the wide settings in three RAMs: the task
 // entry written when a TRK lands, two banks of RECFG fields and the NCO words.
-// A swap only flips the channel's bank select. Because the correlator reads
-// the channels in order, the next channel's entry is prefetched after each
-// slot read and kept current by write-through, and the slot is answered from
-// that buffer one clock after the read.
+// A swap only flips the channel's bank select, except after a sync restart,
+// whose shadow is the active bank with new secondary code settings. Those
+// settings are small and live in flops for both sides. Because the
+// correlator reads the channels in order, the next channel's entry is
+// prefetched after each slot read and kept current by write-through, and the
+// slot is answered from that buffer one clock after the read.
 module ppy_chan_mgr_store
   import ppy_pkg::*;
   import ppy_chan_mgr_pkg::*;
@@ -28,19 +30,26 @@ module ppy_chan_mgr_store
     input swap_report_t                    swap,
     input start_entry_t                    stage,
     input nco_update_t                     update,
-    /* verilator lint_on UNUSEDSIGNAL */
     input cmd_write_t                      cmd_write,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                            land_enable,
     input logic                            update_write,
     input logic         [NUM_CHANNELS-1:0] latch_write_mask,
     input block_index_t                    latch_block,
+    input logic                            wipe_write_valid,
+    input wipe_write_t                     wipe_write,
+    input sync_phase_e                     sync_phase      [NUM_CHANNELS],
+    input logic         [   SEC_LEN_W-1:0] sync_advance    [NUM_CHANNELS],
 
     // Lookups
-    input  channel_t                      cmd_channel,
-    output chan_view_t                    cmd_view,
-    output logic       [NUM_CHANNELS-1:0] running_at_latch,
-    output task_t                         update_task,
-    output logic                          swap_at_sec_epoch,
+    input  channel_t                       cmd_channel,
+    output chan_view_t                     cmd_view,
+    output logic        [NUM_CHANNELS-1:0] running_at_latch,
+    output task_t                          update_task,
+    output logic                           swap_at_sec_epoch,
+    output task_t                          task_id          [NUM_CHANNELS],
+    output generation_t                    generation       [NUM_CHANNELS],
+    output sec_cfg_t                       sec_active       [NUM_CHANNELS],
 
     // Read by the bound checker only
     output logic         [    NUM_CHANNELS-1:0] shadow_pending,
@@ -71,12 +80,16 @@ module ppy_chan_mgr_store
   block_index_t                          init_block_q          [NUM_CHANNELS];
   logic           [    NUM_CHANNELS-1:0] latch_pending_q;
   block_index_t                          latch_block_q         [NUM_CHANNELS];
+  logic           [    NUM_CHANNELS-1:0] shadow_restart_q;
+  sec_cfg_t                              sec_active_q          [NUM_CHANNELS];
+  sec_cfg_t                              sec_shadow_q          [NUM_CHANNELS];
 
   // Copies of the settings fields that commands check
   logic           [        SPC_IN_W-1:0] spc_q                 [NUM_CHANNELS];
   logic           [          CHIP_W-1:0] code_len_q            [NUM_CHANNELS];
   logic           [          TCOH_W-1:0] tcoh_q                [NUM_CHANNELS];
-  logic           [    NUM_CHANNELS-1:0] sec_wipe_q;
+  logic           [       SPACING_W-1:0] early_spacing_q       [NUM_CHANNELS];
+  logic           [       SPACING_W-1:0] very_early_spacing_q  [NUM_CHANNELS];
 
   logic                                  read_in_range;
   logic           [         INDEX_W-1:0] read_index;
@@ -106,6 +119,7 @@ module ppy_chan_mgr_store
   nco_words_t                            nco_read_data;
   logic           [         INDEX_W-1:0] land_index;
   logic           [         INDEX_W-1:0] recfg_index;
+  logic           [         INDEX_W-1:0] wipe_index;
 
   // Prefetch of the next channel's entry
   logic           [         INDEX_W-1:0] next_index;
@@ -125,15 +139,21 @@ module ppy_chan_mgr_store
   shadow_fields_t                        next_bank             [           2];
   logic                                  next_select;
 
-  // Full settings from the task entry and one bank of RECFG fields
+  // Full settings from the task entry, one bank of RECFG fields and the
+  // secondary code settings
   function automatic chan_settings_t bank_settings(
-      input logic [FREQ_W-1:0] carrier_ratio, input code_cfg_t code, input shadow_fields_t fields);
+      input logic [FREQ_W-1:0] carrier_ratio, input code_cfg_t code, input shadow_fields_t fields,
+      input sec_cfg_t sec);
     chan_settings_t settings;
     settings.carrier_ratio = carrier_ratio;
     settings.very_early_spacing = fields.very_early_spacing;
     settings.early_spacing = fields.early_spacing;
     settings.loop = fields.loop;
     settings.code = code;
+    settings.code.sec_polarity = sec.polarity;
+    settings.code.sec_wipe = sec.wipe;
+    settings.code.sec_len = sec.len;
+    settings.code.sec_slot = sec.slot;
     return settings;
   endfunction
 
@@ -143,15 +163,16 @@ module ppy_chan_mgr_store
   assign swap_index = (swap.channel < CHAN_W'(NUM_CHANNELS)) ? INDEX_W'(swap.channel) : '0;
   assign land_index = INDEX_W'(stage.channel);
   assign recfg_index = INDEX_W'(cmd_write.channel);
+  assign wipe_index = INDEX_W'(wipe_write.channel);
 
   assign cmd_view = '{
           state: state_q[cmd_index],
+          sync_phase: sync_phase[cmd_index],
           code_len: code_len_q[cmd_index],
           tcoh_periods: tcoh_q[cmd_index],
-          sec_wipe: sec_wipe_q[cmd_index],
+          sec_wipe: sec_active_q[cmd_index].wipe,
           samples_per_chip: spc_q[cmd_index],
           shadow_pending: shadow_pending_q[cmd_index],
-          shadow_version: shadow_version_q[cmd_index],
           generation: generation_q[cmd_index],
           task_id: task_q[cmd_index]
       };
@@ -170,6 +191,9 @@ module ppy_chan_mgr_store
   assign shadow_version = shadow_version_q;
   assign init_pending = init_pending_q;
   assign init_block = init_block_q;
+  assign task_id = task_q;
+  assign generation = generation_q;
+  assign sec_active = sec_active_q;
 
   // Task entries
   assign task_write_en = land_enable;
@@ -195,9 +219,11 @@ module ppy_chan_mgr_store
   );
 
   // RECFG field banks, a landing TRK writes bank 0 and makes it active. The
-  // executor holds a RECFG commit while a TRK lands, so the two never meet.
+  // executor holds a RECFG commit while a TRK lands, and the sync side writes
+  // a wipe shadow only in a clock that neither takes, so the three never meet.
+  // The wipe keeps the active spacings from their flop copies.
   always_comb begin
-    bank_write_en = land_enable || cmd_write.recfg;
+    bank_write_en = land_enable || cmd_write.recfg || wipe_write_valid;
     if (land_enable) begin
       bank_write_addr = BANK_ADDR_W'({land_index, 1'b0});
       bank_write_data = '{
@@ -205,9 +231,16 @@ module ppy_chan_mgr_store
           early_spacing: stage.settings.early_spacing,
           loop: stage.settings.loop
       };
-    end else begin
+    end else if (cmd_write.recfg) begin
       bank_write_addr = BANK_ADDR_W'({recfg_index, !bank_select_q[recfg_index]});
       bank_write_data = cmd_write.shadow;
+    end else begin
+      bank_write_addr = BANK_ADDR_W'({wipe_index, !bank_select_q[wipe_index]});
+      bank_write_data = '{
+          very_early_spacing: very_early_spacing_q[wipe_index],
+          early_spacing: early_spacing_q[wipe_index],
+          loop: wipe_write.loop
+      };
     end
   end
 
@@ -319,14 +352,24 @@ module ppy_chan_mgr_store
         mgr_corr_slot.init_code_frac <= next_task.init_frac;
         mgr_corr_slot.init_mask_index <= next_task.init_mask;
         mgr_corr_slot.active <= bank_settings(
-            next_task.carrier_ratio, next_task.code, next_bank[next_select]
+            next_task.carrier_ratio,
+            next_task.code,
+            next_bank[next_select],
+            sec_active_q[read_index]
         );
         mgr_corr_slot.shadow_pending <= shadow_pending_q[read_index];
         mgr_corr_slot.shadow_at_sec_epoch <= shadow_at_sec_q[read_index];
         mgr_corr_slot.shadow_version <= shadow_version_q[read_index];
+        // A restart shadow is the active settings with a new secondary code
         mgr_corr_slot.shadow <= bank_settings(
-            next_task.carrier_ratio, next_task.code, next_bank[!next_select]
+            next_task.carrier_ratio,
+            next_task.code,
+            next_bank[next_select^!shadow_restart_q[read_index]],
+            sec_shadow_q[read_index]
         );
+        mgr_corr_slot.shadow_sec_restart <= shadow_restart_q[read_index];
+        if (sync_phase[read_index] == SYNC_WIPE)
+          mgr_corr_slot.shadow_sec_advance <= sync_advance[read_index];
         mgr_corr_slot.carrier_freq <= next_nco.carrier_freq;
         mgr_corr_slot.code_rate <= next_nco.code_rate;
         mgr_corr_slot.latch_pending <= latch_pending_q[read_index];
@@ -365,16 +408,19 @@ module ppy_chan_mgr_store
       end
       shadow_pending_q <= '0;
       shadow_at_sec_q  <= '0;
+      shadow_restart_q <= '0;
       bank_select_q    <= '0;
       init_pending_q   <= '0;
       latch_pending_q  <= '0;
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        // Swap
+        // Swap, a restart keeps the active bank
         if (swap_write && swap.channel == CHAN_W'(c)) begin
           shadow_pending_q[c] <= 1'b0;
-          bank_select_q[c] <= !bank_select_q[c];
+          shadow_restart_q[c] <= 1'b0;
+          if (!shadow_restart_q[c]) bank_select_q[c] <= !bank_select_q[c];
           generation_q[c] <= swap.generation;
+          if (sync_phase[c] == SYNC_WIPE) state_q[c] <= CHAN_TRACKING;
         end
 
         // RECFG
@@ -384,18 +430,37 @@ module ppy_chan_mgr_store
           shadow_version_q[c] <= shadow_version_q[c] + 1'b1;
         end
 
+        // SYNC restart
+        if (cmd_write.sync && cmd_write.channel == CHAN_W'(c)) begin
+          state_q[c] <= CHAN_SYNCING;
+          shadow_pending_q[c] <= 1'b1;
+          shadow_at_sec_q[c] <= 1'b0;
+          shadow_restart_q[c] <= 1'b1;
+        end
+
+        // Wipe after the sync result
+        if (wipe_write_valid && wipe_write.channel == CHAN_W'(c)) begin
+          shadow_pending_q[c] <= 1'b1;
+          shadow_at_sec_q[c]  <= 1'b1;
+        end
+
         // STOP
         if (cmd_write.stop && cmd_write.channel == CHAN_W'(c)) begin
           state_q[c] <= CHAN_IDLE;
           generation_q[c] <= generation_q[c] + 1'b1;
           task_q[c] <= task_q[c] + 1'b1;
           shadow_pending_q[c] <= 1'b0;
+          shadow_restart_q[c] <= 1'b0;
           init_pending_q[c] <= 1'b0;
           latch_pending_q[c] <= 1'b0;
         end
 
-        // TRK accepted, its pending RECFG is cancelled at once
-        if (cmd_write.start && cmd_write.channel == CHAN_W'(c)) shadow_pending_q[c] <= 1'b0;
+        // TRK accepted, its pending RECFG or sync step is cancelled at once
+        if (cmd_write.start && cmd_write.channel == CHAN_W'(c)) begin
+          shadow_pending_q[c] <= 1'b0;
+          shadow_restart_q[c] <= 1'b0;
+          if (state_q[c] == CHAN_SYNCING) state_q[c] <= CHAN_TRACKING;
+        end
 
         // TRK lands
         if (land_enable && stage.channel == CHAN_W'(c)) begin
@@ -403,11 +468,12 @@ module ppy_chan_mgr_store
           generation_q[c] <= stage.generation;
           task_q[c] <= stage.task_id;
           shadow_pending_q[c] <= 1'b0;
+          shadow_restart_q[c] <= 1'b0;
           bank_select_q[c] <= 1'b0;
           init_pending_q[c] <= 1'b1;
         end
 
-        // LATCH
+        // LATCH, a latch still waiting for its block is left as it is
         if (latch_write_mask[c]) latch_pending_q[c] <= 1'b1;
 
         // Correlator has read the start or latch block
@@ -420,21 +486,42 @@ module ppy_chan_mgr_store
   end
 
   // A swap comes inside its channel's busy window, while the slot register
-  // still holds that channel's shadow, so the new tcoh is taken from there.
+  // still holds that channel's shadow, so the new tcoh and spacings are taken
+  // from there.
   always_ff @(posedge core_clk) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (swap_write && swap.channel == CHAN_W'(c))
+      if (swap_write && swap.channel == CHAN_W'(c)) begin
         tcoh_q[c] <= mgr_corr_slot.shadow.loop.tcoh_periods;
+        early_spacing_q[c] <= mgr_corr_slot.shadow.early_spacing;
+        very_early_spacing_q[c] <= mgr_corr_slot.shadow.very_early_spacing;
+        sec_active_q[c] <= sec_shadow_q[c];
+      end
+
+      if (cmd_write.recfg && cmd_write.channel == CHAN_W'(c)) sec_shadow_q[c] <= sec_active_q[c];
+
+      if (cmd_write.sync && cmd_write.channel == CHAN_W'(c)) sec_shadow_q[c] <= cmd_write.sync_sec;
+
+      if (wipe_write_valid && wipe_write.channel == CHAN_W'(c)) begin
+        sec_shadow_q[c] <= '{
+            polarity: wipe_write.polarity,
+            wipe: 1'b1,
+            len: sec_active_q[c].len,
+            slot: sec_active_q[c].slot
+        };
+      end
 
       if (land_enable && stage.channel == CHAN_W'(c)) begin
         spc_q[c] <= stage.samples_per_chip;
         code_len_q[c] <= stage.settings.code.code_len;
         tcoh_q[c] <= stage.settings.loop.tcoh_periods;
-        sec_wipe_q[c] <= stage.settings.code.sec_wipe;
+        early_spacing_q[c] <= stage.settings.early_spacing;
+        very_early_spacing_q[c] <= stage.settings.very_early_spacing;
+        sec_active_q[c] <= '0;
+        sec_shadow_q[c] <= '0;
         init_block_q[c] <= stage.start_block;
       end
 
-      if (latch_write_mask[c]) latch_block_q[c] <= latch_block;
+      if (latch_write_mask[c] && !latch_pending_q[c]) latch_block_q[c] <= latch_block;
     end
   end
 

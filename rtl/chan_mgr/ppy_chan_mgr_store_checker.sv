@@ -17,6 +17,7 @@ module ppy_chan_mgr_store_checker
     input channel_t                    swap_channel,
     input logic                        land_enable,
     input logic                        recfg_write,
+    input logic                        wipe_write,
     input logic                        update_write
 );
 
@@ -51,8 +52,8 @@ module ppy_chan_mgr_store_checker
 
   // Bank and NCO RAMs have one write port each
   one_bank_write :
-  assert property (!(land_enable && recfg_write))
-  else $error("RECFG and TRK landing wrote the bank RAM in one clock");
+  assert property (!(land_enable && recfg_write) && !(wipe_write && (land_enable || recfg_write)))
+  else $error("two of RECFG, TRK landing and a sync wipe wrote the bank RAM in one clock");
 
   one_nco_write :
   assert property (!(land_enable && update_write))
@@ -75,5 +76,6 @@ bind ppy_chan_mgr_store ppy_chan_mgr_store_checker #(
     .swap_channel   (swap.channel),
     .land_enable    (land_enable),
     .recfg_write    (cmd_write.recfg),
+    .wipe_write     (wipe_write_valid),
     .update_write   (update_write)
 );
