@@ -3,8 +3,9 @@
 // ACQ commands are checked on arrival and wait in a queue of four. A search
 // captures its snapshot through the ingress writer unless it reuses the last
 // one, then replays it once per Doppler bin and group of code phases while the
-// lane array, power unit and peak scanner run behind. The result goes out as a
-// REC_ACQ record and into a table of the last four results for TRK handoff.
+// lane array, power unit and peak scanner run behind. Post-passes unfold and
+// refine the peaks found. The result goes out as a REC_ACQ record and into a
+// table of the last four results for TRK handoff.
 module ppy_search
   import ppy_pkg::*;
   import ppy_search_pkg::*;
@@ -102,14 +103,16 @@ module ppy_search
   logic [PHASE_SAMPLES_W-1:0] preload_count;
   logic preload_done;
   logic shadow_shift;
-  logic signed [REPLICA_W-1:0] shadow_value;
+  logic signed [REPLICA_W-1:0] shadow_value[NUM_STREAMS];
   logic replica_swap;
   logic running_ready;
-  logic signed [REPLICA_W-1:0] running_value;
+  logic signed [REPLICA_W-1:0] running_value[NUM_STREAMS];
 
   // Lanes, power and peaks
   logic lanes_clk;
   logic lanes_enable;
+  lane_split_t lane_split;
+  logic [FREQ_W-1:0] segment_carrier[NUM_SEGMENTS];
   logic unload_valid;
   logic [LANE_W-1:0] unload_lane;
   logic [TAG_W-1:0] unload_tag;
@@ -117,6 +120,9 @@ module ppy_search
   logic signed [COHERENT_W-1:0] unload_q;
   logic bank_done;
   logic bank_done_index;
+  logic final_valid;
+  logic [LANE_W-1:0] final_lane;
+  logic [NONCOHERENT_W-1:0] final_sum;
   logic scan_read;
   logic scan_bank;
   logic [LANE_W-1:0] scan_lane;
@@ -139,6 +145,19 @@ module ppy_search
   logic gap_flag;
   logic [PASS_COUNT_W-1:0] pass_count;
   logic [CYCLE_COUNT_W-1:0] cycle_count;
+  logic post_start;
+  logic post_done;
+  logic post_active;
+  logic post_refine;
+  logic post_run;
+  lane_split_t post_split;
+  logic [FREQ_W-1:0] post_carrier[NUM_SEGMENTS];
+  logic [CHIP_W-1:0] post_chip[NUM_STREAMS];
+  logic [CODE_FRAC_W-1:0] post_frac[NUM_STREAMS];
+  logic [RATE_W-1:0] post_rate[NUM_STREAMS];
+  logic [PHASE_SAMPLES_W-1:0] post_preload_count;
+  logic [PHASE_SAMPLES_W-1:0] resolved_phase[NUM_PEAKS];
+  logic [OFFSET_W-1:0] offset[NUM_PEAKS];
   logic handoff_write;
   logic [1:0] handoff_peak;
   logic [CHIP_W-1:0] handoff_chip;
@@ -222,18 +241,47 @@ module ppy_search
       .peaks_clear          (peaks_clear),
       .peaks_sort           (peaks_sort),
       .first_phase          (first_phase),
-      .peaks                (peaks),
       .record_issue         (record_issue),
       .record_busy          (search_host_record_valid),
       .truncated            (truncated),
       .gap_flag             (gap_flag),
       .pass_count           (pass_count),
       .cycle_count          (cycle_count),
-      .handoff_write        (handoff_write),
-      .handoff_peak         (handoff_peak),
-      .handoff_chip         (handoff_chip),
-      .handoff_frac         (handoff_frac),
-      .handoff_doppler      (handoff_doppler)
+      .post_start           (post_start),
+      .post_run             (post_run),
+      .post_done            (post_done)
+  );
+
+  ppy_search_post #(
+      .NUM_LANES(NUM_LANES)
+  ) u_post (
+      .clk            (core_clk),
+      .rst_n          (core_rst_n),
+      .abort          (kill),
+      .start          (post_start),
+      .done           (post_done),
+      .job            (job),
+      .peaks          (peaks),
+      .active         (post_active),
+      .refine         (post_refine),
+      .run_pass       (post_run),
+      .bank_done      (bank_done),
+      .split          (post_split),
+      .segment_carrier(post_carrier),
+      .stream_chip    (post_chip),
+      .stream_frac    (post_frac),
+      .stream_rate    (post_rate),
+      .preload_count  (post_preload_count),
+      .final_valid    (final_valid),
+      .final_lane     (final_lane),
+      .final_sum      (final_sum),
+      .resolved_phase (resolved_phase),
+      .offset         (offset),
+      .handoff_write  (handoff_write),
+      .handoff_peak   (handoff_peak),
+      .handoff_chip   (handoff_chip),
+      .handoff_frac   (handoff_frac),
+      .handoff_doppler(handoff_doppler)
   );
 
   assign search_ingress_capture_cfg = '{
@@ -272,12 +320,19 @@ module ppy_search
       .code_slot                  (job.fields.code_slot),
       .code_len                   (job.fields.code_len),
       .fold_log                   (job.fields.fold_log),
+      .main_frac                  (main_start_frac(job.fields.spc_log)),
       .boc                        (job.fields.desc.modulation != MOD_BPSK && !job.fields.sideband),
+      .post                       (post_active),
+      .post_boc                   (job.fields.desc.modulation != MOD_BPSK),
+      .post_refine                (post_refine),
       .preload_fresh              (preload_fresh),
       .preload_copy               (preload_copy),
       .preload_chip               (job.fields.window ? job.fields.window_start : '0),
       .preload_rate               (preload_rate),
-      .preload_count              (preload_count),
+      .preload_count              (post_active ? post_preload_count : preload_count),
+      .post_chip                  (post_chip),
+      .post_frac                  (post_frac),
+      .post_rate                  (post_rate),
       .shadow_shift               (shadow_shift),
       .shadow_value               (shadow_value),
       .preload_done               (preload_done),
@@ -292,6 +347,23 @@ module ppy_search
       .code_search_read_data      (code_search_read_data)
   );
 
+  // Segment carriers, registered because the carrier is first added one
+  // sample after the pass opens
+  always_ff @(posedge core_clk) begin
+    for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
+      if (post_active) segment_carrier[segment] <= post_carrier[segment];
+      else if (job.fields.sideband && segment >= NUM_SEGMENTS / 2)
+        segment_carrier[segment] <= replay_carrier - sideband_carrier;
+      else if (job.fields.sideband) segment_carrier[segment] <= replay_carrier + sideband_carrier;
+      else segment_carrier[segment] <= replay_carrier;
+    end
+  end
+
+  assign lane_split = post_active ? post_split : '{
+          chain_log: job.fields.sideband ? 3'd3 : 3'd4,
+          stream_log: 3'd4
+      };
+
   ppy_clock_gate u_lanes_gate (
       .clk        (core_clk),
       .enable     (lanes_enable),
@@ -303,27 +375,26 @@ module ppy_search
       .NUM_LANES(NUM_LANES),
       .TAG_W    (TAG_W)
   ) u_lanes (
-      .clk           (lanes_clk),
-      .rst_n         (core_rst_n),
-      .flush         (kill),
-      .sideband      (job.fields.sideband),
-      .sample_valid  (replay_valid),
-      .pass_first    (replay_pass_first),
-      .interval_first(replay_interval_first),
-      .interval_last (replay_interval_last),
-      .interval_tag  (replay_tag),
-      .sample_i      (replay_i),
-      .sample_q      (replay_q),
-      .carrier_low   (replay_carrier + (job.fields.sideband ? sideband_carrier : '0)),
-      .carrier_high  (replay_carrier - sideband_carrier),
-      .replica_top   (running_value),
-      .shadow_shift  (shadow_shift),
-      .shadow_value  (shadow_value),
-      .unload_valid  (unload_valid),
-      .unload_lane   (unload_lane),
-      .unload_tag    (unload_tag),
-      .unload_i      (unload_i),
-      .unload_q      (unload_q)
+      .clk            (lanes_clk),
+      .rst_n          (core_rst_n),
+      .flush          (kill),
+      .split          (lane_split),
+      .sample_valid   (replay_valid),
+      .pass_first     (replay_pass_first),
+      .interval_first (replay_interval_first),
+      .interval_last  (replay_interval_last),
+      .interval_tag   (replay_tag),
+      .sample_i       (replay_i),
+      .sample_q       (replay_q),
+      .segment_carrier(segment_carrier),
+      .replica_top    (running_value),
+      .shadow_shift   (shadow_shift),
+      .shadow_value   (shadow_value),
+      .unload_valid   (unload_valid),
+      .unload_lane    (unload_lane),
+      .unload_tag     (unload_tag),
+      .unload_i       (unload_i),
+      .unload_q       (unload_q)
   );
 
   ppy_search_power #(
@@ -342,6 +413,9 @@ module ppy_search
       .unload_q             (unload_q),
       .bank_done            (bank_done),
       .bank_done_index      (bank_done_index),
+      .final_valid          (final_valid),
+      .final_lane           (final_lane),
+      .final_sum            (final_sum),
       .scan_read            (scan_read),
       .scan_bank            (scan_bank),
       .scan_lane            (scan_lane),
@@ -359,8 +433,9 @@ module ppy_search
       .folded_phases(job.folded_phases),
       .first_phase  (first_phase),
       .first_chip   (job.fields.window ? job.fields.window_start : '0),
+      .first_frac   (main_start_frac(job.fields.spc_log)),
       .code_len     (job.fields.code_len),
-      .scan_start   (bank_done),
+      .scan_start   (bank_done && !post_active),
       .scan_bank    (bank_done_index),
       .scan_bin     (scan_bin),
       .scan_new_bin (scan_new_bin),
@@ -393,6 +468,8 @@ module ppy_search
       .cell_count              (cell_count),
       .pass_count              (pass_count),
       .cycle_count             (cycle_count),
+      .resolved_phase          (resolved_phase),
+      .offset                  (offset),
       .handoff_write           (handoff_write),
       .handoff_peak            (handoff_peak),
       .handoff_chip            (handoff_chip),

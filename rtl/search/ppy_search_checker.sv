@@ -24,6 +24,9 @@ module ppy_search_checker
     input logic    scan_read,
     input logic    scan_bank,
     input logic    unload_valid,
+    input logic    post_active,
+    input logic    post_run,
+    input logic    post_done,
     // Only the bank and first-interval bits of the tag are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [2:0] unload_tag
@@ -63,6 +66,14 @@ module ppy_search_checker
   // The scanner reads the bank of a finished pass, never one being summed
   banks_apart :
   assert property (scan_read && unload_valid && !unload_tag[1] |-> scan_bank != unload_tag[2]);
+
+  // Post-passes start and end with the lane array idle and are never scanned
+  post_run_idle :
+  assert property (post_run |-> !replay_valid && !unload_valid);
+  post_done_idle :
+  assert property (post_done |-> !replay_valid && !unload_valid);
+  post_not_scanned :
+  assert property (post_active |-> !scan_read);
 
 endmodule
 

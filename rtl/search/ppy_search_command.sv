@@ -112,10 +112,11 @@ module ppy_search_command
     spc_mask = 3'((1 << fields_in.spc_log) - 1);
     fold_mask = 3'((1 << fields_in.fold_log) - 1);
     code_end = {fields_in.code_slot, 11'b0} + 20'(fields_in.code_len);
-    if (spc_in == '0 || fields_in.spc_log == 2'd3 || (spc_in[2:0] & spc_mask) != '0)
-      status1 = ACK_BAD_DESCRIPTOR;
+    // Code 3 names no spc or fold, so it is refused before the descriptor is tested
+    if (fields_in.spc_log == 2'd3 || fields_in.fold_log == 2'd3) status1 = ACK_BAD_SEARCH;
+    else if (spc_in == '0 || (spc_in[2:0] & spc_mask) != '0) status1 = ACK_BAD_DESCRIPTOR;
     else if (fields_in.code_len == '0 || code_end > 20'd524288) status1 = ACK_BAD_CODE;
-    else if (fields_in.fold_log == 2'd3 || (fields_in.code_len[2:0] & fold_mask) != '0 ||
+    else if ((fields_in.code_len[2:0] & fold_mask) != '0 ||
              fields_in.bin_count == '0 || fields_in.nnc == '0 ||
              (fields_in.sideband && fields_in.spc_log != 2'd2) ||
              (fields_in.window && (fields_in.window_start >= fields_in.code_len ||

@@ -3,8 +3,9 @@
 // After each pass the scanner reads the finished bank in lane order, forms
 // the cell values (both halves summed in sideband mode) and tracks each
 // cell's folded phase and replica phase. Local maxima go to the list of four
-// peaks, whose update takes two clocks. Two local maxima are never adjacent,
-// so a candidate never meets a list that its predecessor is still changing.
+// peaks, whose update takes two clocks. Candidates leave at least two clocks
+// apart, so a candidate never meets a list that its predecessor is still
+// changing.
 module ppy_search_peaks
   import ppy_pkg::*;
   import ppy_search_pkg::*;
@@ -22,6 +23,7 @@ module ppy_search_peaks
     input logic [PHASE_SAMPLES_W-1:0] folded_phases,
     input logic [PHASE_SAMPLES_W-1:0] first_phase,
     input logic [         CHIP_W-1:0] first_chip,
+    input logic [    CODE_FRAC_W-1:0] first_frac,
     input logic [         CHIP_W-1:0] code_len,
 
     // Pass to scan
@@ -74,21 +76,24 @@ module ppy_search_peaks
   logic [PHASE_SAMPLES_W-1:0] phase_q;
   logic [CHIP_W-1:0] chip_q;
   logic [CODE_FRAC_W-1:0] frac_q;
+  logic [CODE_FRAC_W-1:0] ahead_frac_q;
+  logic [1:0] ahead_carry_q;
   logic issue_cell;
-  logic [CODE_FRAC_W+1:0] frac_sum;
-  logic [CHIP_W:0] chip_once;
-  logic [CHIP_W:0] chip_sum;
-  logic [CHIP_W-1:0] chip_step;
+  logic [CODE_FRAC_W+1:0] next_ahead;
+  logic [CODE_FRAC_W+1:0] start_ahead;
 
   cell_tag_t issue_tag;
   cell_tag_t tag1_q;
+  cell_tag_t tag2_q;
   logic [NONCOHERENT_W-1:0] low_half_q;
   logic [NONCOHERENT_W:0] pair_sum;
+  logic [NONCOHERENT_W-1:0] read_value;
   logic [NONCOHERENT_W-1:0] cell_value;
   logic cell_valid;
 
   // Local maxima
   logic held_q;
+  logic held_last_q;
   logic held_left_ok_q;
   candidate_t held_cell_q;
   candidate_t arriving;
@@ -106,15 +111,12 @@ module ppy_search_peaks
 
   logic [NOISE_W:0] noise_next;
 
-  assign scan_busy = scanning_q || tag1_q.valid || held_q || decide_valid_q;
-  assign issue_cell = scanning_q && (!sideband || second_half_q);
+  assign scan_busy   = scanning_q || tag1_q.valid || tag2_q.valid || held_q || decide_valid_q;
+  assign issue_cell  = scanning_q && (!sideband || second_half_q);
 
-  // Replica phase of the next cell
-  assign frac_sum = {2'b0, frac_q} + rate_q;
-  assign chip_sum = {1'b0, chip_q} + (CHIP_W + 1)'(frac_sum[CODE_FRAC_W+1:CODE_FRAC_W]);
-  assign chip_once = (chip_sum >= {1'b0, code_len}) ? chip_sum - {1'b0, code_len} : chip_sum;
-  assign chip_step = (chip_once >= {1'b0, code_len}) ? CHIP_W'(chip_once - {1'b0, code_len}) :
-      CHIP_W'(chip_once);
+  // Replica phase of the next cell, with the fraction kept one cell ahead
+  assign next_ahead  = {2'b0, ahead_frac_q} + (CODE_FRAC_W + 2)'(rate_q);
+  assign start_ahead = {2'b0, first_frac} + (CODE_FRAC_W + 2)'(scan_rate);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,13 +147,17 @@ module ppy_search_peaks
       rate_q  <= scan_rate;
       if (scan_new_bin) begin
         phase_q <= first_phase;
-        chip_q  <= first_chip;
-        frac_q  <= '0;
+        chip_q <= first_chip;
+        frac_q <= first_frac;
+        ahead_frac_q <= start_ahead[CODE_FRAC_W-1:0];
+        ahead_carry_q <= start_ahead[CODE_FRAC_W+:2];
       end
     end else if (issue_cell) begin
       phase_q <= (phase_q + 1'b1 == folded_phases) ? '0 : phase_q + 1'b1;
-      chip_q  <= chip_step;
-      frac_q  <= frac_sum[CODE_FRAC_W-1:0];
+      chip_q <= step_chip(chip_q, ahead_carry_q, code_len);
+      frac_q <= ahead_frac_q;
+      ahead_frac_q <= next_ahead[CODE_FRAC_W-1:0];
+      ahead_carry_q <= next_ahead[CODE_FRAC_W+:2];
     end
   end
 
@@ -171,9 +177,16 @@ module ppy_search_peaks
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tag1_q <= '0;
-    else if (clear) tag1_q <= '0;
-    else tag1_q <= issue_tag;
+    if (!rst_n) begin
+      tag1_q <= '0;
+      tag2_q <= '0;
+    end else if (clear) begin
+      tag1_q <= '0;
+      tag2_q <= '0;
+    end else begin
+      tag1_q <= issue_tag;
+      tag2_q <= tag1_q;
+    end
   end
 
   // Cell values
@@ -182,40 +195,55 @@ module ppy_search_peaks
   end
 
   assign pair_sum = {1'b0, low_half_q} + {1'b0, read_data};
-  assign cell_valid = tag1_q.valid;
-  assign cell_value = !sideband ? read_data : pair_sum[NONCOHERENT_W] ? '1 :
+  assign read_value = !sideband ? read_data : pair_sum[NONCOHERENT_W] ? '1 :
       pair_sum[NONCOHERENT_W-1:0];
+
+  // Registered, so the sideband sum and the neighbour compares sit in
+  // separate clocks
+  always_ff @(posedge clk) begin
+    cell_value <= read_value;
+  end
+
+  assign cell_valid = tag2_q.valid;
 
   assign arriving = '{
           valid: cell_valid,
           value: cell_value,
-          phase: tag1_q.phase,
-          chip: tag1_q.chip,
-          frac: tag1_q.frac
+          phase: tag2_q.phase,
+          chip: tag2_q.chip,
+          frac: tag2_q.frac
       };
 
   // A cell is a local maximum when it is above its left neighbour and not
-  // below its right one. The last cell has no right neighbour.
+  // below its right one. The last cell has no right neighbour, but it is
+  // still held for one clock. Sending it at once would put it one clock
+  // behind a maximum two cells before it, whose list update is then still
+  // in flight, and the near test would miss that peak.
   always_comb begin
     candidate = '0;
     if (cell_valid && held_q && held_left_ok_q && held_cell_q.value >= cell_value) begin
       candidate = held_cell_q;
     end
-    if (cell_valid && tag1_q.last &&
-        (tag1_q.first || !held_q || cell_value > held_cell_q.value)) begin
-      candidate = arriving;
+    if (held_q && held_last_q && held_left_ok_q) begin
+      candidate = held_cell_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= 1'b0;
+      held_last_q <= 1'b0;
       held_left_ok_q <= 1'b0;
     end else if (clear) begin
       held_q <= 1'b0;
+      held_last_q <= 1'b0;
     end else if (cell_valid) begin
-      held_q <= !tag1_q.last;
-      held_left_ok_q <= tag1_q.first || !held_q || cell_value > held_cell_q.value;
+      held_q <= 1'b1;
+      held_last_q <= tag2_q.last;
+      held_left_ok_q <= tag2_q.first || !held_q || cell_value > held_cell_q.value;
+    end else if (held_last_q) begin
+      held_q <= 1'b0;
+      held_last_q <= 1'b0;
     end
   end
 

@@ -6,6 +6,9 @@ package ppy_search_pkg;
   localparam int TABLE_DEPTH = 4;
   localparam int NUM_PEAKS = 4;
   localparam int MAX_FOLD = 4;
+  localparam int NUM_STREAMS = 4;
+  localparam int NUM_OFFSETS = 4;
+  localparam int OFFSET_W = 4;
   localparam int NUM_SEGMENTS = 16;
   localparam int ACK_FIFO_DEPTH = 8;
 
@@ -64,17 +67,6 @@ package ppy_search_pkg;
     logic [SHIFT_W-1:0]            power_shift;
   } acq_job_t;
 
-  // What TRK takes from an ACQ result
-  typedef struct packed {
-    sample_time_t           ref_time;
-    logic [CODE_SLOT_W-1:0] code_slot;
-    logic [CHIP_W-1:0]      code_len;
-    logic [DESC_W-1:0]      desc_index;
-    logic [CHIP_W-1:0]      chip;
-    logic [CODE_FRAC_W-1:0] frac;
-    logic [FREQ_W-1:0]      doppler;
-  } acq_handoff_t;
-
   // One held peak
   typedef struct packed {
     logic                       valid;
@@ -84,5 +76,38 @@ package ppy_search_pkg;
     logic [CHIP_W-1:0]          chip;
     logic [CODE_FRAC_W-1:0]     frac;
   } peak_t;
+
+  // Lane array split, segments per replica chain and per replica stream as log2
+  typedef struct packed {
+    logic [2:0] chain_log;
+    logic [2:0] stream_log;
+  } lane_split_t;
+
+  // Chip moved on by 0, 1 or 2 modulo len. Both sums and their wraps are
+  // formed side by side, so the step is one short add and a select.
+  // Main-pass stream start, half a lane past the chip edge. A lane then
+  // samples the code at the centre of each snapshot sample, so a code rate a
+  // little off nominal cannot move the chip it picks by a whole lane.
+  function automatic logic [CODE_FRAC_W-1:0] main_start_frac(logic [1:0] spc_log);
+    return CODE_FRAC_W'(33'h0_8000_0000 >> spc_log);
+  endfunction
+
+  function automatic logic [CHIP_W-1:0] step_chip(logic [CHIP_W-1:0] chip, logic [1:0] increment,
+                                                  logic [CHIP_W-1:0] len);
+    logic [  CHIP_W:0] plus_one;
+    logic [  CHIP_W:0] plus_two;
+    logic [CHIP_W+1:0] over_two;
+    plus_one = {1'b0, chip} + 1'b1;
+    plus_two = {1'b0, chip} + (CHIP_W + 1)'(2);
+    over_two = {1'b0, plus_two} - {2'b0, len};
+    case (increment)
+      2'd0: return chip;
+      2'd1: return (plus_one == {1'b0, len}) ? '0 : CHIP_W'(plus_one);
+      default: begin
+        if (len == CHIP_W'(1)) return '0;
+        return over_two[CHIP_W+1] ? CHIP_W'(plus_two) : CHIP_W'(over_two);
+      end
+    endcase
+  endfunction
 
 endpackage

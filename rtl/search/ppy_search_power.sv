@@ -28,6 +28,11 @@ module ppy_search_power
     output logic bank_done,
     output logic bank_done_index,
 
+    // Finished sums of a pass's last interval, in lane order
+    output logic                     final_valid,
+    output logic [       LANE_W-1:0] final_lane,
+    output logic [NONCOHERENT_W-1:0] final_sum,
+
     // Scanner read port
     input  logic                     scan_read,
     input  logic                     scan_bank,
@@ -128,13 +133,14 @@ module ppy_search_power
   // Stage 4, saturating add and write back
   assign new_sum = {1'b0, old_sum_2q} + {1'b0, power_q};
 
+  logic [NONCOHERENT_W-1:0] write_data;
+  assign write_data = new_sum[NONCOHERENT_W] ? '1 : new_sum[NONCOHERENT_W-1:0];
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic [NONCOHERENT_W-1:0] write_data;
     assign bank_write[bank] = tag3_q.valid && (tag3_q.bank == 1'(bank));
     assign bank_read[bank] = (unload_valid && !unload_first_interval && unload_bank == 1'(bank)) ||
         (scan_read && scan_bank == 1'(bank));
     assign bank_read_lane[bank] = (unload_valid && unload_bank == 1'(bank)) ? unload_lane : scan_lane;
-    assign write_data = new_sum[NONCOHERENT_W] ? '1 : new_sum[NONCOHERENT_W-1:0];
 
     ppy_ram_1r1w #(
         .DEPTH(NUM_LANES),
@@ -158,5 +164,8 @@ module ppy_search_power
   assign scan_data = bank_data[scan_bank_q];
   assign bank_done = tag3_q.valid && tag3_q.last && (tag3_q.lane == LANE_W'(NUM_LANES - 1));
   assign bank_done_index = tag3_q.bank;
+  assign final_valid = tag3_q.valid && tag3_q.last;
+  assign final_lane = tag3_q.lane;
+  assign final_sum = write_data;
 
 endmodule

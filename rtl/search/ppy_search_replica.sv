@@ -6,6 +6,8 @@
 // the running unit (the next group of the same bin), and then holds until the
 // pass boundary swaps the roles. Each unit has up to four fold sub-streams,
 // each with its current and next code word fetched through the search port.
+// A post-pass loads every sub-stream with its own phase and rate and hands
+// the four values out separately instead of their sum.
 module ppy_search_replica
   import ppy_pkg::*;
   import ppy_search_pkg::*;
@@ -18,7 +20,11 @@ module ppy_search_replica
     input logic [CODE_SLOT_W-1:0] code_slot,
     input logic [     CHIP_W-1:0] code_len,
     input logic [            1:0] fold_log,
+    input logic [CODE_FRAC_W-1:0] main_frac,
     input logic                   boc,
+    input logic                   post,
+    input logic                   post_boc,
+    input logic                   post_refine,
 
     // Preload of the idle unit
     input  logic                              preload_fresh,
@@ -26,15 +32,18 @@ module ppy_search_replica
     input  logic        [         CHIP_W-1:0] preload_chip,
     input  logic        [         RATE_W-1:0] preload_rate,
     input  logic        [PHASE_SAMPLES_W-1:0] preload_count,
+    input  logic        [         CHIP_W-1:0] post_chip    [NUM_STREAMS],
+    input  logic        [    CODE_FRAC_W-1:0] post_frac    [NUM_STREAMS],
+    input  logic        [         RATE_W-1:0] post_rate    [NUM_STREAMS],
     output logic                              shadow_shift,
-    output logic signed [      REPLICA_W-1:0] shadow_value,
+    output logic signed [      REPLICA_W-1:0] shadow_value [NUM_STREAMS],
     output logic                              preload_done,
 
     // Running unit
     input  logic                        swap,
     input  logic                        advance,
     output logic                        running_ready,
-    output logic signed [REPLICA_W-1:0] running_value,
+    output logic signed [REPLICA_W-1:0] running_value[NUM_STREAMS],
 
     // Code table reads
     output logic                      search_code_read_valid,
@@ -50,6 +59,10 @@ module ppy_search_replica
   localparam int REQUEST_W = $clog2(REQUESTS);
 
   typedef struct packed {
+    logic [CODE_FRAC_W-1:0]  frac;
+    logic [CODE_FRAC_W-1:0]  ahead_frac;
+    logic [1:0]              ahead_carry;
+    logic [RATE_W-1:0]       rate;
     logic [CHIP_W-1:0]       chip;
     logic [WORD_INDEX_W-1:0] word_index;
     logic [WORD_W-1:0]       current_word;
@@ -63,11 +76,7 @@ module ppy_search_replica
     logic next_pending;
   } word_status_t;
 
-  typedef struct packed {
-    sub_stream_t [MAX_FOLD-1:0] sub;
-    logic [CODE_FRAC_W-1:0]     frac;
-    logic [RATE_W-1:0]          rate;
-  } unit_t;
+  typedef struct packed {sub_stream_t [MAX_FOLD-1:0] sub;} unit_t;
 
   unit_t units_q[UNITS];
   word_status_t status_q[UNITS][MAX_FOLD];
@@ -77,13 +86,15 @@ module ppy_search_replica
   logic preload_done_q;
 
   logic [CHIP_W-1:0] fold_chips;
+  logic [CHIP_W-1:0] main_start_chip_q[MAX_FOLD];
   logic [WORD_INDEX_W-1:0] last_word_index;
   logic [MAX_FOLD-1:0] sub_used;
 
   logic [UNITS-1:0] unit_step;
   logic [UNITS-1:0] unit_ready;
   logic [UNITS-1:0] unit_primed;
-  logic signed [REPLICA_W-1:0] unit_value[UNITS];
+  logic signed [REPLICA_W-1:0] unit_value[UNITS][NUM_STREAMS];
+  logic boc_now;
 
   logic [REQUESTS-1:0] request;
   logic request_any;
@@ -96,8 +107,10 @@ module ppy_search_replica
   assign last_word_index = WORD_INDEX_W'((code_len - 1'b1) >> 6);
 
   for (genvar m = 0; m < MAX_FOLD; m++) begin : g_used
-    assign sub_used[m] = m < (1 << fold_log);
+    assign sub_used[m] = (post && post_refine) || m < (1 << fold_log);
   end
+
+  assign boc_now = post ? post_boc : boc;
 
   function automatic logic [WORD_INDEX_W-1:0] after(logic [WORD_INDEX_W-1:0] index,
                                                     logic [WORD_INDEX_W-1:0] last);
@@ -110,23 +123,36 @@ module ppy_search_replica
     return (once >= {1'b0, len}) ? CHIP_W'(once - {1'b0, len}) : CHIP_W'(once);
   endfunction
 
-  // Replica values
+  // Main-pass start chips of the sub-streams, fixed for the whole search
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < MAX_FOLD; m++) begin
+      main_start_chip_q[m] <=
+          wrap_chip({1'b0, preload_chip} + (CHIP_W + 1)'(m) * {1'b0, fold_chips}, code_len);
+    end
+  end
+
+  // Replica values, the fold sum on stream 0 or one value per post stream
   for (genvar u = 0; u < UNITS; u++) begin : g_value
     always_comb begin
       logic signed [REPLICA_W-1:0] sum;
+      logic signed [REPLICA_W-1:0] chip_value;
       logic ready;
       logic primed;
       sum = '0;
       ready = 1'b1;
       primed = 1'b1;
       for (int m = 0; m < MAX_FOLD; m++) begin
+        chip_value = units_q[u].sub[m].current_word[units_q[u].sub[m].chip[5:0]] ?
+            -REPLICA_W'(1) : REPLICA_W'(1);
+        if (boc_now && units_q[u].sub[m].frac[CODE_FRAC_W-1]) chip_value = -chip_value;
         if (sub_used[m]) begin
-          sum = units_q[u].sub[m].current_word[units_q[u].sub[m].chip[5:0]] ? sum - REPLICA_W'(1) : sum + REPLICA_W'(1);
+          sum = sum + chip_value;
           ready = ready && status_q[u][m].current_ok;
           primed = primed && status_q[u][m].next_ok;
         end
+        unit_value[u][m] = chip_value;
       end
-      unit_value[u]  = (boc && units_q[u].frac[CODE_FRAC_W-1]) ? -sum : sum;
+      if (!post) unit_value[u][0] = sum;
       unit_ready[u]  = ready;
       unit_primed[u] = ready && primed;
     end
@@ -219,36 +245,27 @@ module ppy_search_replica
     assign load_fresh = preload_fresh && (u != 32'(running_q));
     assign load_copy  = preload_copy && (u != 32'(running_q));
 
-    always_ff @(posedge clk) begin
-      logic [CODE_FRAC_W-1:0] frac_sum;
-      frac_sum = units_q[u].frac + units_q[u].rate[CODE_FRAC_W-1:0];
-      if (load_fresh) begin
-        units_q[u].frac <= '0;
-        units_q[u].rate <= preload_rate;
-      end else if (load_copy) begin
-        units_q[u].frac <= units_q[1-u].frac;
-        units_q[u].rate <= units_q[1-u].rate;
-      end else if (unit_step[u]) begin
-        units_q[u].frac <= frac_sum;
-      end
-    end
-
     for (genvar m = 0; m < MAX_FOLD; m++) begin : g_sub
       localparam int CURRENT = (u * MAX_FOLD + m) * 2;
       logic [CHIP_W-1:0] start_chip;
       logic [CHIP_W-1:0] stepped_chip;
       logic [WORD_INDEX_W-1:0] stepped_index;
-      logic [1:0] increment;
+      logic [CODE_FRAC_W+1:0] start_ahead;
+      logic [CODE_FRAC_W+1:0] next_ahead;
       logic move;
       logic fill_current;
       logic fill_next;
 
-      assign start_chip = wrap_chip(
-          {1'b0, preload_chip} + (CHIP_W + 1)'(m) * {1'b0, fold_chips}, code_len
-      );
-      assign increment = 2'(({1'b0, units_q[u].frac} + units_q[u].rate) >> CODE_FRAC_W);
-      assign stepped_chip = wrap_chip(
-          {1'b0, units_q[u].sub[m].chip} + (CHIP_W + 1)'(increment), code_len
+      assign start_chip = post ? post_chip[m] : main_start_chip_q[m];
+
+      // The fraction one step ahead and its carry are kept in registers, so
+      // the chip step does not wait for the fraction add.
+      assign start_ahead = post ? {2'b0, post_frac[m]} + (CODE_FRAC_W + 2)'(post_rate[m]) :
+          {2'b0, main_frac} + (CODE_FRAC_W + 2)'(preload_rate);
+      assign next_ahead = {2'b0, units_q[u].sub[m].ahead_frac} +
+          (CODE_FRAC_W + 2)'(units_q[u].sub[m].rate);
+      assign stepped_chip = step_chip(
+          units_q[u].sub[m].chip, units_q[u].sub[m].ahead_carry, code_len
       );
       assign stepped_index = WORD_INDEX_W'(stepped_chip >> 6);
       assign move = unit_step[u] && (stepped_index != units_q[u].sub[m].word_index);
@@ -256,6 +273,22 @@ module ppy_search_replica
       assign fill_next = code_search_read_data_valid && return_pick_q == REQUEST_W'(CURRENT + 1);
 
       always_ff @(posedge clk) begin
+        if (load_fresh) begin
+          units_q[u].sub[m].frac <= post ? post_frac[m] : main_frac;
+          units_q[u].sub[m].ahead_frac <= start_ahead[CODE_FRAC_W-1:0];
+          units_q[u].sub[m].ahead_carry <= start_ahead[CODE_FRAC_W+:2];
+          units_q[u].sub[m].rate <= post ? post_rate[m] : preload_rate;
+        end else if (load_copy) begin
+          units_q[u].sub[m].frac <= units_q[1-u].sub[m].frac;
+          units_q[u].sub[m].ahead_frac <= units_q[1-u].sub[m].ahead_frac;
+          units_q[u].sub[m].ahead_carry <= units_q[1-u].sub[m].ahead_carry;
+          units_q[u].sub[m].rate <= units_q[1-u].sub[m].rate;
+        end else if (unit_step[u]) begin
+          units_q[u].sub[m].frac <= units_q[u].sub[m].ahead_frac;
+          units_q[u].sub[m].ahead_frac <= next_ahead[CODE_FRAC_W-1:0];
+          units_q[u].sub[m].ahead_carry <= next_ahead[CODE_FRAC_W+:2];
+        end
+
         if (load_copy) units_q[u].sub[m].current_word <= units_q[1-u].sub[m].current_word;
         else if (fill_current) units_q[u].sub[m].current_word <= code_search_read_data;
         else if (move) units_q[u].sub[m].current_word <= units_q[u].sub[m].next_word;

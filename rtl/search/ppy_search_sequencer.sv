@@ -3,8 +3,8 @@
 // Takes one ACQ at a time from the queue, runs or reuses its capture, then
 // sets up each Doppler bin with the serial multiplier while the previous bin's
 // passes replay the snapshot, so passes run back to back. After the last pass
-// drains through the power unit and the peak scanner, it sorts the peaks,
-// works out each peak's handoff phase and Doppler, and issues the record.
+// drains through the power unit and the peak scanner, it sorts the peaks, runs
+// the post-passes that the post-pass unit asks for, and issues the record.
 module ppy_search_sequencer
   import ppy_pkg::*;
   import ppy_search_pkg::*;
@@ -61,20 +61,19 @@ module ppy_search_sequencer
     input  logic                       preload_done,
 
     // Lanes, power and peaks
-    output logic                        kill,
-    output logic                        lanes_enable,
-    input  logic                        unload_valid,
-    input  logic                        bank_done,
-    input  logic                        bank_done_index,
-    input  logic                        scan_busy,
-    output logic  [          BIN_W-1:0] scan_bin,
-    output logic                        scan_new_bin,
-    output logic  [           LANE_W:0] scan_cells,
-    output logic  [         RATE_W-1:0] scan_rate,
-    output logic                        peaks_clear,
-    output logic                        peaks_sort,
-    output logic  [PHASE_SAMPLES_W-1:0] first_phase,
-    input  peak_t [      NUM_PEAKS-1:0] peaks,
+    output logic                       kill,
+    output logic                       lanes_enable,
+    input  logic                       unload_valid,
+    input  logic                       bank_done,
+    input  logic                       bank_done_index,
+    input  logic                       scan_busy,
+    output logic [          BIN_W-1:0] scan_bin,
+    output logic                       scan_new_bin,
+    output logic [           LANE_W:0] scan_cells,
+    output logic [         RATE_W-1:0] scan_rate,
+    output logic                       peaks_clear,
+    output logic                       peaks_sort,
+    output logic [PHASE_SAMPLES_W-1:0] first_phase,
 
     // Record and handoff
     output logic                     record_issue,
@@ -83,11 +82,11 @@ module ppy_search_sequencer
     output logic                     gap_flag,
     output logic [ PASS_COUNT_W-1:0] pass_count,
     output logic [CYCLE_COUNT_W-1:0] cycle_count,
-    output logic                     handoff_write,
-    output logic [              1:0] handoff_peak,
-    output logic [       CHIP_W-1:0] handoff_chip,
-    output logic [  CODE_FRAC_W-1:0] handoff_frac,
-    output logic [       FREQ_W-1:0] handoff_doppler
+
+    // Post-passes
+    output logic post_start,
+    input  logic post_run,
+    input  logic post_done
 );
 
   localparam int PRODUCT_W = 66;
@@ -106,10 +105,7 @@ module ppy_search_sequencer
     S_PASSES,
     S_DRAIN,
     S_SORT,
-    S_HANDOFF_DOPPLER,
-    S_HANDOFF_CODE,
-    S_HANDOFF_RATE,
-    S_HANDOFF_PHASE,
+    S_POST,
     S_RECORD
   } state_e;
 
@@ -177,9 +173,7 @@ module ppy_search_sequencer
   logic [CYCLE_COUNT_W-1:0] cycle_count_q;
   logic counting_q;
 
-  logic [1:0] handoff_peak_q;
-  logic [FREQ_W-1:0] handoff_doppler_q;
-  logic [FREQ_W-1:0] handoff_code_doppler_q;
+  logic post_pass_q;
 
   assign job = job_q;
   assign idle = state_q == S_IDLE;
@@ -187,7 +181,7 @@ module ppy_search_sequencer
 
   assign gap_kill = gap && state_q inside {S_FIRST_PHASE, S_SIDEBAND,
       S_SETUP_CARRIER, S_SETUP_DOPPLER, S_SETUP_RATE, S_PRELOAD, S_PASSES, S_DRAIN, S_SORT,
-      S_HANDOFF_DOPPLER, S_HANDOFF_CODE, S_HANDOFF_RATE, S_HANDOFF_PHASE};
+      S_POST};
   assign kill = (abort_now && !(state_q inside {S_IDLE, S_RECORD})) || gap_kill;
 
   // Capture and snapshot
@@ -267,8 +261,7 @@ module ppy_search_sequencer
       .product(mul_product)
   );
 
-  assign mul_start = state_q inside {S_SIDEBAND, S_SETUP_CARRIER, S_SETUP_DOPPLER, S_SETUP_RATE,
-                                     S_HANDOFF_DOPPLER, S_HANDOFF_CODE, S_HANDOFF_RATE} &&
+  assign mul_start = state_q inside {S_SIDEBAND, S_SETUP_CARRIER, S_SETUP_DOPPLER, S_SETUP_RATE} &&
       !mul_issued_q && mul_idle && !setup_ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -296,18 +289,6 @@ module ppy_search_sequencer
       S_SETUP_RATE: begin
         mul_a = RATE_W'(signed'(setup_code_doppler_q));
         mul_b = 32'(job_q.decimation);
-      end
-      S_HANDOFF_DOPPLER: begin
-        mul_a = RATE_W'(signed'(job_q.fields.step_doppler));
-        mul_b = 32'(peaks[handoff_peak_q].bin);
-      end
-      S_HANDOFF_CODE: begin
-        mul_a = RATE_W'(signed'(handoff_doppler_q));
-        mul_b = job_q.fields.desc.carrier_ratio;
-      end
-      S_HANDOFF_RATE: begin
-        mul_a = RATE_W'(signed'(job_q.fields.desc.chip_rate_word + handoff_code_doppler_q));
-        mul_b = 32'(job_q.decimation - 1'b1);
       end
       default: ;
     endcase
@@ -395,8 +376,8 @@ module ppy_search_sequencer
         pass_rate_q <= setup_rate_q;
         pass_bin_q <= setup_bin_q - 1'b1;
       end
-      pass_last_q <= (phases_left <= (PHASE_SAMPLES_W + 1)'(lanes_per_pass)) &&
-          ((opening_new_bin ? setup_bin_q : pass_bin_q + 1'b1) == job_q.fields.bin_count);
+      pass_last_q <= post_pass_q || ((phases_left <= (PHASE_SAMPLES_W + 1)'(lanes_per_pass)) &&
+          ((opening_new_bin ? setup_bin_q : pass_bin_q + 1'b1) == job_q.fields.bin_count));
       pass_bank_q <= !pass_bank_q;
       pass_count_q <= pass_count_q + 1'b1;
     end
@@ -475,23 +456,7 @@ module ppy_search_sequencer
 
   assign first_phase = first_phase_q;
 
-  // Handoff of the current peak
-  always_comb begin
-    logic [63:0] correction;
-    logic [CODE_FRAC_W:0] frac_diff;
-    logic [CHIP_W:0] chip_diff;
-    correction = 64'(mul_product >> 1);
-    frac_diff = {1'b0, peaks[handoff_peak_q].frac} - {1'b0, correction[31:0]};
-    chip_diff = {1'b0, peaks[handoff_peak_q].chip} - (CHIP_W + 1)'(correction[63:32]) -
-        (CHIP_W + 1)'(frac_diff[CODE_FRAC_W]);
-    handoff_frac = frac_diff[CODE_FRAC_W-1:0];
-    handoff_chip = chip_diff[CHIP_W] ? CHIP_W'(chip_diff + (CHIP_W + 1)'(job_q.fields.code_len)) :
-        CHIP_W'(chip_diff);
-  end
-
-  assign handoff_write = state_q == S_HANDOFF_RATE && mul_done;
-  assign handoff_peak = handoff_peak_q;
-  assign handoff_doppler = handoff_doppler_q;
+  assign post_start = state_q == S_SORT;
 
   assign record_issue = state_q == S_RECORD && !record_busy;
   assign truncated = truncated_q;
@@ -509,11 +474,13 @@ module ppy_search_sequencer
       setup_ready_q <= 1'b0;
       pass_running_q <= 1'b0;
       counting_q <= 1'b0;
+      post_pass_q <= 1'b0;
     end else begin
       case (state_q)
         S_IDLE: begin
           truncated_q <= 1'b0;
           gap_flag_q  <= 1'b0;
+          post_pass_q <= 1'b0;
           if (job_start) state_q <= S_START;
         end
 
@@ -589,7 +556,7 @@ module ppy_search_sequencer
           if (setup_ready_q && preload_fresh) setup_ready_q <= 1'b0;
           if (pass_running_q && sample_last_of_pass && pass_last_q) begin
             pass_running_q <= 1'b0;
-            state_q <= S_DRAIN;
+            state_q <= post_pass_q ? S_POST : S_DRAIN;
           end else if (pass_start && next_is_new_bin && !pass_last_q) begin
             state_q <= S_SETUP_CARRIER;
           end
@@ -599,32 +566,16 @@ module ppy_search_sequencer
           if (!lanes_busy && !scan_busy && !bank_pending_q) state_q <= S_SORT;
         end
 
-        S_SORT: begin
-          handoff_peak_q <= '0;
-          state_q <= S_HANDOFF_DOPPLER;
-        end
+        S_SORT: state_q <= S_POST;
 
-        S_HANDOFF_DOPPLER: begin
-          if (mul_done) begin
-            handoff_doppler_q <= job_q.fields.first_doppler + FREQ_W'(mul_product);
-            state_q <= S_HANDOFF_CODE;
+        // Each post-pass runs alone, from a fresh preload to its last sample
+        S_POST: begin
+          if (post_run) begin
+            post_pass_q <= 1'b1;
+            setup_ready_q <= 1'b1;
+            state_q <= S_PRELOAD;
           end
-        end
-
-        S_HANDOFF_CODE: begin
-          if (mul_done) begin
-            handoff_code_doppler_q <= FREQ_W'(mul_product >>> 32);
-            state_q <= S_HANDOFF_RATE;
-          end
-        end
-
-        S_HANDOFF_RATE: begin
-          if (mul_done) state_q <= S_HANDOFF_PHASE;
-        end
-
-        S_HANDOFF_PHASE: begin
-          handoff_peak_q <= handoff_peak_q + 1'b1;
-          state_q <= (handoff_peak_q == 2'd3) ? S_RECORD : S_HANDOFF_DOPPLER;
+          if (post_done) state_q <= S_RECORD;
         end
 
         S_RECORD: begin

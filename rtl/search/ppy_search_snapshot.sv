@@ -30,10 +30,16 @@ module ppy_search_snapshot
     output logic signed [  SNAP_LEVEL_W-1:0] replay_q
 );
 
+  localparam int BANKS = 4;
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int BANK_ADDR_W = SNAP_ADDR_W - BANK_W;
+
   logic [SNAP_ADDR_W-1:0] write_addr_q;
-  logic write;
-  logic enable;
-  logic [SNAP_ADDR_W-1:0] addr;
+  logic write_q;
+  logic [WORD_W-1:0] write_data_q;
+  logic [SNAP_ADDR_W-1:0] read_addr;
+  logic [BANK_W-1:0] read_bank_q;
+  logic [WORD_W-1:0] bank_data[BANKS];
   logic [WORD_W-1:0] read_data;
   logic [3:0] slot_q;
   logic [3:0] code;
@@ -44,27 +50,56 @@ module ppy_search_snapshot
     return sign ? -size : size;
   endfunction
 
-  assign write  = capturing && snap_valid;
-  assign enable = write || read;
-  assign addr   = write ? write_addr_q : SNAP_ADDR_W'(read_sample >> 4);
+  // Capture words are registered before the write, because the write
+  // enable fans out to every macro of the RAM and the port leaves too little
+  // of the clock for both. The last word is written no later than the clock
+  // in which the writer reports the capture done, long before any replay read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_q <= 1'b0;
+    else write_q <= capturing && snap_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    write_data_q <= snap_data;
+  end
+
+  assign read_addr = SNAP_ADDR_W'(read_sample >> 4);
 
   always_ff @(posedge clk) begin
     if (capturing && capture_started) write_addr_q <= '0;
-    else if (write) write_addr_q <= write_addr_q + 1'b1;
+    else if (write_q) write_addr_q <= write_addr_q + 1'b1;
     if (capturing && capture_started) snapshot_s0 <= capture_s0;
   end
 
-  ppy_ram_1p #(
-      .DEPTH(SNAP_WORDS),
-      .WIDTH(WORD_W)
-  ) u_ram (
-      .clk  (clk),
-      .en   (enable),
-      .we   (write),
-      .addr (addr),
-      .wdata(snap_data),
-      .rdata(read_data)
-  );
+  // Four banks, each with its own address select, so no address or enable
+  // net reaches more than a quarter of the RAM macros
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic bank_write;
+    logic bank_read;
+    logic [BANK_ADDR_W-1:0] bank_addr;
+
+    assign bank_write = write_q && write_addr_q[SNAP_ADDR_W-1-:BANK_W] == BANK_W'(bank);
+    assign bank_read  = read && read_addr[SNAP_ADDR_W-1-:BANK_W] == BANK_W'(bank);
+    assign bank_addr  = bank_write ? write_addr_q[BANK_ADDR_W-1:0] : read_addr[BANK_ADDR_W-1:0];
+
+    ppy_ram_1p #(
+        .DEPTH(SNAP_WORDS / BANKS),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .clk  (clk),
+        .en   (bank_write || bank_read),
+        .we   (bank_write),
+        .addr (bank_addr),
+        .wdata(write_data_q),
+        .rdata(bank_data[bank])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (read) read_bank_q <= read_addr[SNAP_ADDR_W-1-:BANK_W];
+  end
+
+  assign read_data = bank_data[read_bank_q];
 
   always_ff @(posedge clk) begin
     slot_q <= read_sample[3:0];

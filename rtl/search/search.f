@@ -7,5 +7,6 @@ ppy_search_replica.sv
 ppy_search_lanes.sv
 ppy_search_power.sv
 ppy_search_peaks.sv
+ppy_search_post.sv
 ppy_search_results.sv
 ppy_search.sv

@@ -73,12 +73,14 @@ class Acq:
 
     def check(self, lanes, queue_full=False):
         s = 1 << self.spc_log
-        if self.spc_in == 0 or self.spc_log == 3 or self.spc_in % s:
+        if self.spc_log == 3 or self.fold_log == 3:
+            return 'BAD_SEARCH'
+        if self.spc_in == 0 or self.spc_in % s:
             return 'BAD_DESCRIPTOR'
         if self.length == 0 or self.slot * 2048 + self.length > 524288:
             return 'BAD_CODE'
         fold = 1 << self.fold_log if self.fold_log < 3 else 8
-        if (self.fold_log == 3 or self.length % fold or self.bins == 0 or self.nnc == 0
+        if (self.length % fold or self.bins == 0 or self.nnc == 0
                 or (self.sideband and self.spc_log != 2)
                 or (self.window and (self.wstart >= self.length or self.wlen == 0
                                      or self.wlen * fold > self.length))):
@@ -93,14 +95,20 @@ class Acq:
         return 'OK'
 
 
+def main_start_frac(spc_log):
+    """Fraction of the main-pass stream start, half a snapshot sample."""
+    return (1 << 31) >> spc_log
+
+
 def levels(code):
     i = (1 if not (code >> 1) & 1 else -1) * (3 if code & 1 else 1)
     q = (1 if not (code >> 3) & 1 else -1) * (3 if (code >> 2) & 1 else 1)
     return i, q
 
 
-def search(acq, code_bits, snap_codes, lanes):
-    """Main passes and the peak list as the Search section defines them."""
+def search(acq, code_bits, snap_codes, lanes, trace=None):
+    """Main passes and the peak list as the Search section defines them. The cell values of
+    the main passes are appended to trace when it is given."""
     s, fold, d, t, n, pf, p0, npn = acq.derived(lanes)
     width = lanes // 2 if acq.sideband else lanes
     groups = -(-npn // width)
@@ -139,7 +147,7 @@ def search(acq, code_bits, snap_codes, lanes):
         cd = (signed32(dop) * acq.ratio) >> 32
         rate = (1 << (32 - acq.spc_log)) + d * signed32(cd & MASK32)
         total = groups * width + n
-        chip, frac = (acq.wstart if acq.window else 0), 0
+        chip, frac = (acq.wstart if acq.window else 0), main_start_frac(acq.spc_log)
         rep = np.zeros(total, dtype=np.int64)
         phis = []
         for j in range(total):
@@ -171,6 +179,8 @@ def search(acq, code_bits, snap_codes, lanes):
             for l in range(count):
                 idx = g * width + l
                 v = block[l]
+                if trace is not None:
+                    trace.append(v)
                 noise = min(noise + v, (1 << 40) - 1)
                 cells += 1
                 left = l == 0 or v > block[l - 1]
@@ -286,25 +296,46 @@ def update(peaks, cand, s, pf):
         peaks[small] = cand
 
 
-# Resolved phase and refinement offset of each peak, and the pass count. A record whose only
-# differences are in these fields is a known issue until the post-passes are built.
-POST_FIELDS = [0xFFFF | (0xF << 40)] * 4 + [0, ((1 << 18) - 1) << 16]
+def near_at_pass_end(values, s, pf, p0):
+    """True when the last cell and the cell two before it are local maxima, the earlier one
+    enters the list and the last one must be dropped as near it, while against the list from
+    before that update the last one would have been taken."""
+    count = len(values)
+    if count < 4 or values[-1] > values[-3]:
+        return False
+    maxima = [i for i in range(count)
+              if (i == 0 or values[i] > values[i - 1])
+              and (i == count - 1 or values[i] >= values[i + 1])]
+    if count - 1 not in maxima or count - 3 not in maxima:
+        return False
+    peaks = []
+    for i in maxima[:-2]:
+        update(peaks, [0, (p0 + i) % pf, values[i]], s, pf)
+    earlier = [0, (p0 + count - 3) % pf, values[-3]]
+    last = [0, (p0 + count - 1) % pf, values[-1]]
+    before = [list(p) for p in peaks]
+    update(peaks, earlier, s, pf)
+    if earlier not in peaks:
+        return False
+    alone = [list(p) for p in before]
+    update(alone, last, s, pf)
+    return last in alone
 
 
 CHIP_RATE_WORD = 0x08000000  # the testbench descriptor's chip rate word
 
+# First clock after a core reset: sequencer idle, queue empty, command ready, then no valid
+# snapshot, no preloaded replica, no post-pass, no replay, no unload, no acknowledgment and no
+# record
+RESET_STATE = '1 1 1 0 0 0 0 0 0 0'
 
-def handoff(acq, peak, refined=True):
-    """Code phase at S0 and Doppler word of one peak, per the Result table and handoff section.
-    With refined False the main-pass phase and bin Doppler stand in for the post-pass results."""
+
+def handoff(acq, peak):
+    """Code phase at S0 and Doppler word of one peak, per the Result table and handoff section."""
     d = acq.spc_in >> acq.spc_log
     dop_b = (acq.first + peak[0] * acq.step) & MASK32
-    if refined:
-        dop = (dop_b + ((peak[6] * signed32(acq.step)) >> 3)) & MASK32
-        chip, frac = peak[7], peak[8]
-    else:
-        dop = dop_b
-        chip, frac = peak[3], peak[4]
+    dop = (dop_b + ((peak[6] * signed32(acq.step)) >> 3)) & MASK32
+    chip, frac = peak[7], peak[8]
     rate_in = signed32(CHIP_RATE_WORD + ((signed32(dop) * acq.ratio) >> 32))
     total = ((chip << 32) + frac - ((rate_in * (d - 1)) >> 1)) % (acq.length << 32)
     return total >> 32, total & MASK32, dop
@@ -381,7 +412,12 @@ def gen(out, lanes):
         steps.append(f"{name} 1 {' '.join(f'{a:08x}' for a in acq.args())} "
                      f"{acq.spc_in} {acq.modulation} {acq.ratio:08x} {acq.subcarrier:08x} "
                      f"{snap} {event} {delay}")
-        expected.append(f"ack {name} {ACK[expect]:02x}")
+        if expect is None:
+            expected.append(f"noack {name}")
+        else:
+            expected.append(f"ack {name} {ACK[expect]:02x}")
+        if event == 'reset':
+            expected.append(f"idle {name} {RESET_STATE}")
         if record is not None:
             expected.append(f"rec {name} " + ' '.join(f'{w:016x}' for w in record))
 
@@ -391,11 +427,9 @@ def gen(out, lanes):
         for i in range(4):
             if acq is not None and i < len(peaks):
                 spec = handoff(acq, peaks[i])
-                main = handoff(acq, peaks[i], refined=False)
                 fixed = (f"{s0 if s0 is not None else 1024 * (7 + acq.tag):x} {acq.slot:x} "
                          f"{acq.length:x} 0")
-                expected.append(f"look {name} {i} 1 {fixed} {spec[0]:x} {spec[1]:x} {spec[2]:x} "
-                                f"main {main[0]:x} {main[1]:x} {main[2]:x}")
+                expected.append(f"look {name} {i} 1 {fixed} {spec[0]:x} {spec[1]:x} {spec[2]:x}")
             else:
                 expected.append(f"look {name} {i} 0")
 
@@ -407,7 +441,10 @@ def gen(out, lanes):
     codes = make_signal(rng, bits_a, acq, n, 700, 0.0, 0.6)
     idx = snapshot(codes)
     peaks, noise, cells, passes = search(acq, bits_a, codes, lanes)
-    acq_step('bpsk_fold1', acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
+    acq_step('bpsk_fold1', acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag),
+             event='clock')
+    # Every pass replays the N snapshot samples through the lane array
+    expected.append(f'clock bpsk_fold1 {passes * n}')
     lookup_step('look_bpsk_fold1', acq.tag, acq, peaks)
     bpsk_snapshot = idx
 
@@ -452,6 +489,82 @@ def gen(out, lanes):
     acq_step('bin_edge', acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
     lookup_step('look_bin_edge', acq.tag, acq, peaks)
 
+    # Signals between the refinement offsets of their bin, about a bin step of 1 / T apart:
+    # +0.35 of a step at fold 1, +0.12 at fold 2 and spc 2, -0.1 at fold 4
+    for name, tag, bits, length, slot, spc_log, fold_log, step, where, phase in (
+            ('refine_high', 0x250, bits_a, 1023, 0, 0, 0, 0x80000, 0.35, 300),
+            ('refine_low', 0x251, bits_b, 4092, 2, 1, 1, 0x20000, 0.12, 5000),
+            ('refine_neg', 0x252, bits_b, 4092, 2, 0, 2, 0x20000, -0.1, 2500)):
+        s_ = 1 << spc_log
+        pf_ = length * s_ >> fold_log
+        acq = Acq(tag=tag, slot=slot, length=length, spc_in=8, spc_log=spc_log,
+                  fold_log=fold_log, tcoh=1, nnc=1, first=-step, step=step, bins=3, window=1,
+                  wstart=(phase % pf_) // s_ - 12, wlen=24)
+        s_, fold, d, t, n, pf, p0, npn = acq.derived(lanes)
+        codes = make_signal(rng, bits, acq, n, phase, d * where * step / 2 ** 32, 0.6)
+        idx = snapshot(codes)
+        peaks, noise, cells, passes = search(acq, bits, codes, lanes)
+        acq_step(name, acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
+        lookup_step(f'look_{name}', acq.tag, acq, peaks)
+
+    # Peaks next to chip 0 and next to len, so the unfolding chains, the resolved phase and the
+    # handoff phase wrap, and windows so short that fewer than four peaks are held
+    for name, tag, fold_log, spc_log, phase, wstart, wlen, bins, step in (
+            ('wrap_low', 0x260, 1, 0, 0, 0, 24, 1, 0x20000),
+            ('wrap_high', 0x261, 2, 1, 2 * 4092 - 5, 1012, 11, 1, 0x20000),
+            ('one_peak', 0x262, 2, 0, 1500, 1500 % 1023, 1, 1, 0x20000),
+            ('three_peaks', 0x263, 0, 1, 2 * 2000 + 1, 2000, 1, 6, 0x40000),
+            ('two_peaks', 0x264, 0, 1, 2 * 2000 + 1, 2000, 1, 5, 0x40000)):
+        acq = Acq(tag=tag, slot=2, length=4092, spc_in=8, spc_log=spc_log, fold_log=fold_log,
+                  tcoh=1, nnc=1, first=-step * (bins // 2), step=step, bins=bins, window=1,
+                  wstart=wstart, wlen=wlen)
+        s_, fold, d, t, n, pf, p0, npn = acq.derived(lanes)
+        codes = make_signal(rng, bits_b, acq, n, phase, 0.0, 0.6)
+        idx = snapshot(codes)
+        peaks, noise, cells, passes = search(acq, bits_b, codes, lanes)
+        acq_step(name, acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
+        lookup_step(f'look_{name}', acq.tag, acq, peaks)
+
+    # Codes of 3 chips and 1 chip at 63 input samples a chip and a large code Doppler, so the
+    # replica often steps two chips in one sample and wraps at once
+    for name, tag, slot, length, tcoh in (('short_code', 0x268, 5, 3, 50),
+                                          ('one_chip', 0x269, 6, 1, 200)):
+        bits_c = load_code(slot, length)
+        acq = Acq(tag=tag, slot=slot, length=length, spc_in=63, spc_log=0, tcoh=tcoh, nnc=1,
+                  ratio=0xFFFFFFFF, first=0x01000000, step=0x00800000, bins=2)
+        s_, fold, d, t, n, pf, p0, npn = acq.derived(lanes)
+        codes = make_signal(rng, bits_c, acq, n, 1, 0.0, 0.6)
+        idx = snapshot(codes)
+        peaks, noise, cells, passes = search(acq, bits_c, codes, lanes)
+        acq_step(name, acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
+        lookup_step(f'look_{name}', acq.tag, acq, peaks)
+
+    # Random fold, spc, modulation, window, bins and Doppler on a fixed seed
+    pick = np.random.default_rng(31)
+    for case in range(6):
+        fold_log = int(pick.integers(0, 3))
+        spc_log = int(pick.integers(0, 3))
+        s_ = 1 << spc_log
+        pf_ = 4092 * s_ >> fold_log
+        phase = int(pick.integers(0, 4092 * s_))
+        wlen = int(pick.integers(4, 40))
+        wstart = max(0, (phase % pf_) // s_ - int(pick.integers(0, wlen)))
+        step = int(pick.choice([0x10000, 0x20000, 0x40000]))
+        bins = int(pick.integers(1, 5))
+        acq = Acq(tag=0x270 + case, slot=2, length=4092, spc_in=8, spc_log=spc_log,
+                  fold_log=fold_log, modulation=int(pick.integers(0, 2)), tcoh=1,
+                  nnc=int(pick.integers(1, 3)), first=-step * (bins // 2), step=step, bins=bins,
+                  window=1, wstart=wstart, wlen=min(wlen, 4092 // (1 << fold_log)))
+        assert acq.check(lanes) == 'OK', f'random{case}'
+        s_, fold, d, t, n, pf, p0, npn = acq.derived(lanes)
+        offset = float(pick.uniform(-0.5, 0.5)) * step
+        codes = make_signal(rng, bits_b, acq, n, phase, d * offset / 2 ** 32, 0.6)
+        idx = snapshot(codes)
+        peaks, noise, cells, passes = search(acq, bits_b, codes, lanes)
+        acq_step(f'random{case}', acq, idx, 'OK',
+                 record_words(peaks, noise, cells, passes, acq.tag))
+        lookup_step(f'look_random{case}', acq.tag, acq, peaks)
+
     # Sideband mode with a window, then a reuse of the same snapshot
     acq = Acq(tag=0x301, slot=2, length=4092, spc_in=8, spc_log=2, fold_log=2, modulation=1,
               subcarrier=0x02000000, tcoh=1, nnc=1, first=0x100, step=0x1000, bins=2,
@@ -478,6 +591,10 @@ def gen(out, lanes):
         ('bad_window', Acq(window=1, wstart=10, wlen=0), 'BAD_SEARCH'),
         ('bad_tcoh', Acq(length=lanes + 63, tcoh=1), 'BAD_TCOH'),
         ('bad_size', Acq(length=1023, tcoh=200, nnc=2), 'BAD_SEARCH'),
+        # Code 3 names no spc or fold, so it is refused ahead of the descriptor and code checks
+        ('bad_spc_code3', Acq(spc_in=40, spc_log=3), 'BAD_SEARCH'),
+        ('bad_spc_code3_desc', Acq(spc_in=0, spc_log=3, slot=255, length=4000), 'BAD_SEARCH'),
+        ('bad_fold_code3', Acq(spc_in=0, fold_log=3), 'BAD_SEARCH'),
     ]
     for name, a, status in bad:
         assert a.check(lanes) == status, name
@@ -493,6 +610,29 @@ def gen(out, lanes):
              'BAD_STATE')
     lookup_step('look_after_gap', 0x240)
     lookup_step('look_gap_mid', 0x401)
+
+    # A gap, then a core reset, in the unfolding passes of a fold 4 search
+    acq = Acq(tag=0x410, slot=2, length=4092, spc_in=8, fold_log=2, tcoh=1, nnc=1, bins=1,
+              window=1, wstart=100, wlen=48)
+    s_, fold, d, t, n, pf, p0, npn = acq.derived(lanes)
+    idx = snapshot(make_signal(rng, bits_b, acq, n, 2170, 0.0, 0.6))
+    acq_step('gap_post', acq, idx, 'OK', [0, 0, 0, 0], event='gap', delay=12000)
+    lookup_step('look_gap_post', 0x410)
+    acq_step('reset_post', Acq(tag=0x411, slot=2, length=4092, spc_in=8, fold_log=2, tcoh=1,
+                               nnc=1, bins=1, window=1, wstart=100, wlen=48),
+             idx, 'OK', event='reset', delay=12000)
+    expected.append('norec reset_post')
+    acq_step('reuse_first_clock', Acq(tag=0x412, slot=2, length=4092, spc_in=8, fold_log=2,
+                                      reuse=1, tcoh=1, nnc=1, bins=1), -1, 'BAD_STATE')
+    lookup_step('look_reset_post', 0x411)
+
+    # A core reset while the capture writes the snapshot: no acknowledgment, no record and no
+    # snapshot, and an ACQ in the first clock after the reset finds the snapshot invalid
+    acq_step('reset_capture', Acq(tag=0x413, length=1023, nnc=2, bins=1), bpsk_snapshot, None,
+             event='reset', delay=60)
+    expected.append('norec reset_capture')
+    acq_step('reuse_after_capture_reset', Acq(tag=0x414, reuse=1, length=1023, nnc=2, bins=1),
+             -1, 'BAD_STATE')
 
     # Queue full, then an ABORT behind it while the first capture runs
     for i in range(6):
@@ -569,6 +709,25 @@ def gen(out, lanes):
              record_words(peaks, noise, cells, passes, acq.tag))
     lookup_step('look_after_reset_search', acq.tag, acq, peaks)
 
+    # Local maxima two cells apart at the end of a pass at spc 2: the last cell is near the one
+    # two before it and must meet it in the list. The window is the first one on a noise
+    # snapshot where that order of updates changes the list.
+    acq = Acq(tag=0x701, slot=0, length=1023, spc_in=8, spc_log=1, tcoh=1, nnc=1, bins=1,
+              window=1, wlen=8)
+    s_, fold, d, t, n, pf, p0, npn = acq.derived(lanes)
+    codes = make_signal(rng, bits_a, acq, n, 1910, 0.0, 0.3)
+    idx = snapshot(codes)
+    for start in range(0, 1016, 8):
+        acq.wstart = start
+        cells_seen = []
+        search(acq, bits_a, codes, lanes, cells_seen)
+        if near_at_pass_end(cells_seen, s_, pf, p0):
+            break
+    else:
+        raise RuntimeError('no window with near maxima at the end of the pass')
+    peaks, noise, cells, passes = search(acq, bits_a, codes, lanes)
+    acq_step('near_last_cell', acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
+
     with open(f'{out}/codes.hex', 'w') as f:
         for addr in sorted(code_words):
             f.write(f'{addr:04x} {code_words[addr]:016x}\n')
@@ -585,6 +744,7 @@ def gen(out, lanes):
 
 def check(out):
     exp = [line.split() for line in open(f'{out}/expected.txt') if line.strip()]
+    exp.insert(0, ['idle', 'initial'] + RESET_STATE.split())
     try:
         got = [line.split() for line in open(f'{out}/log.txt') if line.strip()]
     except OSError:
@@ -597,6 +757,8 @@ def check(out):
     got_recs = {}
     got_looks = {}
     got_words = {}
+    got_idle = {}
+    got_clock = {}
     ack_order = []
     for g in got:
         if g[0] == 'ack':
@@ -608,14 +770,16 @@ def check(out):
             got_words[g[1]] = int(g[2])
         elif g[0] == 'look':
             got_looks.setdefault((g[1], g[2]), []).append(g[3:])
+        elif g[0] == 'idle' and len(g) == 12:
+            got_idle.setdefault(g[1], []).append(g[2:])
+        elif g[0] == 'clock' and len(g) == 4:
+            got_clock.setdefault(g[1], []).append([int(x) for x in g[2:]])
         elif g[0] != 'end':
             print(f'FAIL: unparsed log line {" ".join(g)}')
             return 1
-    passed = failed = known = 0
-    post_note = 'post-pass fields differ, post-passes are not built'
+    passed = failed = 0
     for e in exp:
         name = e[1]
-        kind = None
         if e[0] == 'ack':
             have = got_acks.get(name, [])
             ok = have == [e[2]]
@@ -628,6 +792,19 @@ def check(out):
             have = got_words.get(name)
             ok = have is not None and int(e[2]) <= have < int(e[3])
             detail = f'snapshot words written before the ABORT {have}, expected {e[2]} to {e[3]}'
+        elif e[0] == 'idle':
+            have = got_idle.get(name, [])
+            ok = have == [e[2:]]
+            detail = f'state after the reset {have} expected {e[2:]}'
+        elif e[0] == 'clock':
+            have = got_clock.get(name, [])
+            ok = len(have) == 1 and have[0][0] >= int(e[2]) and have[0][1] == 0
+            detail = (f'lane clock edges (search, idle) {have}, expected at least {e[2]} '
+                      f'and 0')
+        elif e[0] == 'noack':
+            have = got_acks.get(name, [])
+            ok = not have
+            detail = f'acknowledgment {have} expected none'
         elif e[0] == 'norec':
             have = got_recs.get(name, [])
             ok = not have
@@ -635,12 +812,8 @@ def check(out):
         elif e[0] == 'look':
             have = [[int(x, 16) for x in h] for h in got_looks.get((name, e[2]), [])]
             want = [int(x, 16) for x in (e[3:11] if e[3] == '1' else e[3:4])]
-            main = [int(x, 16) for x in e[12:15]]
             # A missing entry returns all fields 0, so only the found bit is compared
             ok = len(have) == 1 and (have[0] == want or (want == [0] and have[0][:1] == [0]))
-            if not ok and len(have) == 1 and want[0] == 1 and have[0][:5] == want[:5] and \
-                    have[0][5:] == main:
-                kind = 'known'
             detail = f'lookup peak {e[2]} {have} expected {want}'
         else:
             have = got_recs.get(name, [])
@@ -651,18 +824,11 @@ def check(out):
                 if len(want) == 6:
                     words[5] &= (1 << 34) - 1
                     ok = words[:6] == want and words[6] == 0
-                    main = [w & ~POST_FIELDS[i] for i, w in enumerate(words[:6])]
-                    if not ok and words[6] == 0 and main == [
-                            w & ~POST_FIELDS[i] for i, w in enumerate(want)]:
-                        kind = 'known'
                 else:
                     ok = all(w == 0 for w in words[:4]) and words[6] == 6
             detail = f'record {have} expected {e[2:]}'
         if ok:
             passed += 1
-        elif kind == 'known':
-            known += 1
-            print(f'KNOWN {name}: {post_note}; {detail}')
         else:
             failed += 1
             print(f'FAIL {name}: {detail}')
@@ -676,7 +842,7 @@ def check(out):
         if name not in expected_acks:
             failed += 1
             print(f'FAIL {name}: unexpected acknowledgment {got_acks[name]}')
-    print(f'{passed} passed, {failed} failed, {known} known issues (post-pass fields)')
+    print(f'{passed} passed, {failed} failed')
     return 1 if failed else 0
 
 
@@ -718,23 +884,35 @@ def targets(out, lanes):
     acq = target_acq()
     s, fold, d, t, n, pf, p0, npn = acq.derived(lanes)
     groups = -(-npn // lanes)
-    formula = n * acq.bins * groups
+    main = acq.bins * groups
     utilization = npn / (groups * lanes)
     cycles = None
     for line in open(f'{out}/log.txt'):
         f = line.split()
         if f[0] == 'rec' and f[1] == 'full_search':
             cycles = 64 * (int(f[7], 16) >> 34)
+            passes = (int(f[7], 16) >> 16) & ((1 << 18) - 1)
+            held = sum((int(f[2 + i], 16) >> 44) & 1 for i in range(4))
     if cycles is None:
         print('FAIL: no record for the measured search')
         return 1
+    # The requirements' pass formula counts the main passes, bins x phase groups, so the
+    # post-passes must fit inside its 3%. The other two figures are printed for reference.
+    formula = n * main
+    spec_post = (held if fold > 1 else 0) + (1 if held else 0)
+    run_formula = n * (main + spec_post)
+    plan_formula = n * (main + held * (fold + 2))
     excess = cycles / formula - 1
-    print(f'lanes {lanes}, 1,023-chip code, spc 2, fold 1, {acq.bins} bins, '
-          f'{acq.bins * groups} main passes: '
+    print(f'lanes {lanes}, 1,023-chip code, spc 2, fold 1, {acq.bins} bins, {held} held peaks, '
+          f'main passes {main}, post-passes {passes - main}: '
           f'lane utilization {100 * utilization:.2f}% (target at least 95%)')
-    print(f'cycles {cycles} (record resolution 64) against the pass formula {formula}: '
-          f'{100 * excess:+.2f}% (target within 3%)')
-    return 0 if status == 0 and utilization >= 0.95 and abs(excess) <= 0.03 else 1
+    print(f'cycles {cycles} (record resolution 64) against the pass formula N x bins x groups = '
+          f'{formula}: {100 * excess:+.2f}% (target within 3%)')
+    print(f'for reference: N x passes run = {run_formula} ({100 * (cycles / run_formula - 1):+.2f}%), '
+          f'N x (main + {fold + 2} passes a held peak) = {plan_formula} '
+          f'({100 * (cycles / plan_formula - 1):+.2f}%), neither gated')
+    ok = passes == main + spec_post and utilization >= 0.95 and abs(excess) <= 0.03
+    return 0 if status == 0 and ok else 1
 
 
 if __name__ == '__main__':

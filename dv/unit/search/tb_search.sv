@@ -6,10 +6,11 @@ module tb_search #(
   import ppy_search_pkg::*;
 
   localparam int MAX_STEPS = 256;
-  localparam int MAX_SNAPS = 16;
+  localparam int MAX_SNAPS = 32;
   localparam int WATCHDOG = 4_000_000;
   localparam int LOOKUP_OPCODE = 9;
   localparam int ABORT_ID_BASE = 1000;
+  localparam int IDLE_CLOCKS = 2000;
 
   logic core_clk = 1'b0;
   logic core_rst_n = 1'b1;
@@ -252,6 +253,18 @@ module tb_search #(
     end
   end
 
+  // Edges of the gated lane clock
+  longint lane_edges = 0;
+  always @(posedge u_dut.lanes_clk) lane_edges++;
+
+  // Search state in the first clock after a core reset ends
+  task automatic log_reset_state(string name);
+    $fdisplay(log_file, "idle %s %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", name,
+              u_dut.sequencer_idle, u_dut.queue_count == 0, search_host_cmd_ready,
+              search_host_snapshot_valid, u_dut.preload_done, u_dut.post_active, u_dut.replay_valid,
+              u_dut.unload_valid, search_host_ack_valid, search_host_record_valid);
+  endtask
+
   // Handoff lookups of one tag, all four peaks
   task automatic lookup(string name, int tag);
     for (int peak = 0; peak < NUM_PEAKS; peak++) begin
@@ -312,10 +325,14 @@ module tb_search #(
     core_rst_n = 1'b0;
     repeat (5) @(posedge core_clk);
     core_rst_n <= 1'b1;
+    @(negedge core_clk);
+    log_reset_state("initial");
     read_inputs();
     for (int step = 0; step < step_count; step++) begin
       int tag;
+      longint edges_before;
       tag = int'(step_args[step][0][15:0]);
+      edges_before = lane_edges;
       if (step_opcode[step] == LOOKUP_OPCODE) begin
         lookup(step_name[step], tag);
         continue;
@@ -350,13 +367,22 @@ module tb_search #(
         send_abort(step);
         holding = 1'b0;
       end
-      // Asserted between edges, released at a clock edge
+      // Asserted between edges and released at a clock edge. The next step
+      // drives its request in the first clock after the release.
       if (step_event[step] == "reset") begin
         repeat (step_delay[step]) @(posedge core_clk);
         @(negedge core_clk);
         core_rst_n = 1'b0;
         repeat (3) @(posedge core_clk);
         core_rst_n <= 1'b1;
+        fork
+          begin
+            automatic string name = step_name[step];
+            @(negedge core_clk);
+            log_reset_state(name);
+          end
+        join_none
+        continue;
       end
       if (step_event[step] == "gap") begin
         repeat (step_delay[step]) @(posedge core_clk);
@@ -368,6 +394,14 @@ module tb_search #(
       // The next command follows after a fixed delay instead of an idle unit
       if (step_event[step] == "follow") repeat (step_delay[step]) @(posedge core_clk);
       else if (!holding) wait_idle();
+      // Lane clock edges over the search, then over an idle stretch
+      if (step_event[step] == "clock") begin
+        longint edges_idle;
+        edges_idle = lane_edges;
+        repeat (IDLE_CLOCKS) @(posedge core_clk);
+        $fdisplay(log_file, "clock %s %0d %0d", step_name[step], edges_idle - edges_before,
+                  lane_edges - edges_idle);
+      end
     end
     $fdisplay(log_file, "end");
     $fclose(log_file);
