@@ -4,3 +4,5 @@
 -F loops/loops_checkers.f
 -F correlator/correlator_checkers.f
 -F chan_mgr/chan_mgr_checkers.f
+-F search/search_checkers.f
+-F sec_sync/sec_sync_checkers.f

@@ -228,6 +228,8 @@
 #define PPY_REC_SWAP                    0x04u
 #define PPY_REC_LATCH                   0x05u
 #define PPY_REC_OVERFLOW                0x06u
+#define PPY_REC_ACQ                     0x07u
+#define PPY_REC_SYNC                    0x08u
 
 /* Record header, as 64-bit beats of the 64-byte record */
 #define PPY_REC_TYPE_SHIFT              0
@@ -247,6 +249,7 @@
 #define PPY_REC_FLAG_GAP                (1u << 2)
 #define PPY_REC_FLAG_WIPED              (1u << 3)
 #define PPY_REC_FLAG_FIRST_OF_TASK      (1u << 4)
+#define PPY_REC_FLAG_LOOP_SKIPPED       (1u << 5)
 
 /* ACK payload: beat 2 and beat 3 */
 #define PPY_ACK_B2_CMD_ID_SHIFT         0
@@ -255,6 +258,8 @@
 #define PPY_ACK_B2_OPCODE_MASK          0x0000000000FF0000ull
 #define PPY_ACK_B2_STATUS_SHIFT         24
 #define PPY_ACK_B2_STATUS_MASK          0x00000000FF000000ull
+#define PPY_ACK_B2_DETAIL_SHIFT         32
+#define PPY_ACK_B2_DETAIL_MASK          0x0000FFFF00000000ull
 #define PPY_ACK_B3_START_BLOCK_MASK     0x0000003FFFFFFFFFull
 
 /* DUMP payload: beats 2 to 6 hold the taps, beat 7 the NCO words */
@@ -303,5 +308,42 @@
 
 /* OVERFLOW payload, beat 2 */
 #define PPY_OVERFLOW_COUNT_MASK         0x00000000FFFFFFFFull
+
+/* ACQ payload: beats 2 to 5 hold peaks 0 to 3, beat 6 the noise, beat 7 the counts */
+#define PPY_ACQ_BEAT_PEAK0              2
+#define PPY_ACQ_BEAT_NOISE              6
+#define PPY_ACQ_BEAT_COUNTS             7
+#define PPY_ACQ_PEAK_RESOLVED_SHIFT     0
+#define PPY_ACQ_PEAK_RESOLVED_MASK      0x000000000000FFFFull
+#define PPY_ACQ_PEAK_FOLDED_SHIFT       16
+#define PPY_ACQ_PEAK_FOLDED_MASK        0x00000000FFFF0000ull
+#define PPY_ACQ_PEAK_BIN_SHIFT          32
+#define PPY_ACQ_PEAK_BIN_MASK           0x000000FF00000000ull
+#define PPY_ACQ_PEAK_OFFSET_SHIFT       40
+#define PPY_ACQ_PEAK_OFFSET_MASK        0x00000F0000000000ull
+#define PPY_ACQ_PEAK_VALID              (1ull << 44)
+#define PPY_ACQ_PEAK_MANTISSA_SHIFT     48
+#define PPY_ACQ_PEAK_MANTISSA_MASK      0x07FF000000000000ull
+#define PPY_ACQ_PEAK_EXPONENT_SHIFT     59
+#define PPY_ACQ_PEAK_EXPONENT_MASK      0xF800000000000000ull
+#define PPY_ACQ_NOISE_SUM_MASK          0x000000FFFFFFFFFFull
+#define PPY_ACQ_CELL_COUNT_SHIFT        40
+#define PPY_ACQ_CELL_COUNT_MASK         0xFFFFFF0000000000ull
+#define PPY_ACQ_TAG_MASK                0x000000000000FFFFull
+#define PPY_ACQ_PASSES_SHIFT            16
+#define PPY_ACQ_PASSES_MASK             0x00000003FFFF0000ull
+#define PPY_ACQ_CYCLES_SHIFT            34
+#define PPY_ACQ_CYCLES_MASK             0xFFFFFFFC00000000ull
+#define PPY_ACQ_CYCLES_UNIT_LOG2        6
+
+/* SYNC payload */
+#define PPY_SYNC_BEAT_RESULT            2
+#define PPY_SYNC_BEAT_PEAK              3
+#define PPY_SYNC_BEAT_SECOND_PEAK       4
+#define PPY_SYNC_DELAY_MASK             0x00000000000007FFull
+#define PPY_SYNC_POLARITY               (1ull << 16)
+#define PPY_SYNC_TASK_SHIFT             24
+#define PPY_SYNC_TASK_MASK              0x00000000FF000000ull
+#define PPY_SYNC_PEAK_MASK              0x00000000FFFFFFFFull
 
 #endif /* PPY_REGS_H */

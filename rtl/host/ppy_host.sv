@@ -2,9 +2,10 @@
 //
 // Firmware programs the block through the AXI4-Lite register file and pushes
 // commands into a queue that the dispatcher drains towards the channel
-// manager. Every record (acknowledgments, swaps, latches, dumps and updates)
-// goes through one round-robin arbiter into the record FIFO, and the ring
-// writer copies the FIFO into the DRAM ring over AXI4.
+// manager and the search. Every record (acknowledgments, swaps, latches,
+// dumps, updates, search and sync results) goes through one round-robin
+// arbiter into the record FIFO, and the ring writer copies the FIFO into the
+// DRAM ring over AXI4.
 module ppy_host
   import ppy_pkg::*;
 #(
@@ -74,6 +75,24 @@ module ppy_host
     output logic    host_mgr_record_ready,
     input  record_t mgr_host_record,
 
+    // Search
+    output logic    host_search_cmd_valid,
+    input  logic    search_host_cmd_ready,
+    output cmd_t    host_search_cmd,
+    input  logic    search_host_ack_valid,
+    output logic    host_search_ack_ready,
+    input  ack_t    search_host_ack,
+    input  logic    search_host_record_valid,
+    output logic    host_search_record_ready,
+    input  record_t search_host_record,
+    input  logic    search_host_snapshot_valid,
+    input  logic    search_host_acq_done,
+
+    // Secondary sync records
+    input  logic    sync_host_record_valid,
+    output logic    host_sync_record_ready,
+    input  record_t sync_host_record,
+
     // Correlator and loops records
     input  logic    corr_host_record_valid,
     output logic    host_corr_record_ready,
@@ -88,12 +107,14 @@ module ppy_host
     output code_write_t host_code_write
 );
 
-  // Record sources in arbiter order; the search and sync units add theirs here
+  // Record sources in arbiter order
   localparam int SOURCE_ACK = 0;
   localparam int SOURCE_MGR = 1;
   localparam int SOURCE_CORR = 2;
   localparam int SOURCE_LOOPS = 3;
-  localparam int NUM_SOURCES = 4;
+  localparam int SOURCE_SEARCH = 4;
+  localparam int SOURCE_SYNC = 5;
+  localparam int NUM_SOURCES = 6;
 
   // Register file to the other blocks
   descriptor_t [        NUM_DESCRIPTORS-1:0]            regs_dispatch_descriptors;
@@ -113,6 +134,7 @@ module ppy_host
   logic                                                 ack_regs_rejected;
   logic                                                 fifo_regs_drop;
   logic        [                  SEQ_W-1:0]            fifo_regs_drop_count;
+  logic                                                 sync_regs_done;
 
   // Queue to dispatcher
   logic                                                 dispatch_queue_pop;
@@ -146,50 +168,53 @@ module ppy_host
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_LANES   (NUM_LANES)
   ) u_regs (
-      .core_clk                 (core_clk),
-      .core_rst_n               (core_rst_n),
-      .s_axil_awvalid           (s_axil_awvalid),
-      .s_axil_awready           (s_axil_awready),
-      .s_axil_awaddr            (s_axil_awaddr),
-      .s_axil_wvalid            (s_axil_wvalid),
-      .s_axil_wready            (s_axil_wready),
-      .s_axil_wdata             (s_axil_wdata),
-      .s_axil_wstrb             (s_axil_wstrb),
-      .s_axil_bvalid            (s_axil_bvalid),
-      .s_axil_bready            (s_axil_bready),
-      .s_axil_bresp             (s_axil_bresp),
-      .s_axil_arvalid           (s_axil_arvalid),
-      .s_axil_arready           (s_axil_arready),
-      .s_axil_araddr            (s_axil_araddr),
-      .s_axil_rvalid            (s_axil_rvalid),
-      .s_axil_rready            (s_axil_rready),
-      .s_axil_rdata             (s_axil_rdata),
-      .s_axil_rresp             (s_axil_rresp),
-      .host_cfg                 (host_cfg),
-      .regs_dispatch_descriptors(regs_dispatch_descriptors),
-      .ingress_host_sample_time (ingress_host_sample_time),
-      .corr_host_block_done     (corr_host_block_done),
-      .corr_host_block_clocks   (corr_host_block_clocks),
-      .regs_queue_push          (regs_queue_push),
-      .regs_queue_opcode        (regs_queue_opcode),
-      .regs_queue_args          (regs_queue_args),
-      .queue_regs_full          (queue_regs_full),
-      .queue_regs_level         (queue_regs_level),
-      .queue_regs_last_id       (queue_regs_last_id),
-      .regs_writer_enable       (regs_writer_enable),
-      .regs_writer_base         (regs_writer_base),
-      .regs_writer_size_log2    (regs_writer_size_log2),
-      .regs_writer_read         (regs_writer_read),
-      .writer_regs_done         (writer_regs_done),
-      .writer_regs_running      (writer_regs_running),
-      .writer_regs_error        (writer_regs_error),
-      .ack_regs_rejected        (ack_regs_rejected),
-      .fifo_regs_drop           (fifo_regs_drop),
-      .fifo_regs_drop_count     (fifo_regs_drop_count),
-      .host_code_write_valid    (host_code_write_valid),
-      .code_host_write_ready    (code_host_write_ready),
-      .host_code_write          (host_code_write),
-      .irq                      (irq)
+      .core_clk                  (core_clk),
+      .core_rst_n                (core_rst_n),
+      .s_axil_awvalid            (s_axil_awvalid),
+      .s_axil_awready            (s_axil_awready),
+      .s_axil_awaddr             (s_axil_awaddr),
+      .s_axil_wvalid             (s_axil_wvalid),
+      .s_axil_wready             (s_axil_wready),
+      .s_axil_wdata              (s_axil_wdata),
+      .s_axil_wstrb              (s_axil_wstrb),
+      .s_axil_bvalid             (s_axil_bvalid),
+      .s_axil_bready             (s_axil_bready),
+      .s_axil_bresp              (s_axil_bresp),
+      .s_axil_arvalid            (s_axil_arvalid),
+      .s_axil_arready            (s_axil_arready),
+      .s_axil_araddr             (s_axil_araddr),
+      .s_axil_rvalid             (s_axil_rvalid),
+      .s_axil_rready             (s_axil_rready),
+      .s_axil_rdata              (s_axil_rdata),
+      .s_axil_rresp              (s_axil_rresp),
+      .host_cfg                  (host_cfg),
+      .regs_dispatch_descriptors (regs_dispatch_descriptors),
+      .ingress_host_sample_time  (ingress_host_sample_time),
+      .corr_host_block_done      (corr_host_block_done),
+      .corr_host_block_clocks    (corr_host_block_clocks),
+      .regs_queue_push           (regs_queue_push),
+      .regs_queue_opcode         (regs_queue_opcode),
+      .regs_queue_args           (regs_queue_args),
+      .queue_regs_full           (queue_regs_full),
+      .queue_regs_level          (queue_regs_level),
+      .queue_regs_last_id        (queue_regs_last_id),
+      .regs_writer_enable        (regs_writer_enable),
+      .regs_writer_base          (regs_writer_base),
+      .regs_writer_size_log2     (regs_writer_size_log2),
+      .regs_writer_read          (regs_writer_read),
+      .writer_regs_done          (writer_regs_done),
+      .writer_regs_running       (writer_regs_running),
+      .writer_regs_error         (writer_regs_error),
+      .ack_regs_rejected         (ack_regs_rejected),
+      .fifo_regs_drop            (fifo_regs_drop),
+      .fifo_regs_drop_count      (fifo_regs_drop_count),
+      .search_regs_acq_done      (search_host_acq_done),
+      .sync_regs_done            (sync_regs_done),
+      .search_regs_snapshot_valid(search_host_snapshot_valid),
+      .host_code_write_valid     (host_code_write_valid),
+      .code_host_write_ready     (code_host_write_ready),
+      .host_code_write           (host_code_write),
+      .irq                       (irq)
   );
 
   ppy_host_cmd_queue u_cmd_queue (
@@ -222,6 +247,9 @@ module ppy_host
       .host_mgr_cmd_valid       (host_mgr_cmd_valid),
       .mgr_host_cmd_ready       (mgr_host_cmd_ready),
       .host_mgr_cmd             (host_mgr_cmd),
+      .host_search_cmd_valid    (host_search_cmd_valid),
+      .search_host_cmd_ready    (search_host_cmd_ready),
+      .host_search_cmd          (host_search_cmd),
       .dispatch_ack_valid       (dispatch_ack_valid),
       .ack_dispatch_ready       (ack_dispatch_ready),
       .dispatch_ack             (dispatch_ack)
@@ -234,6 +262,9 @@ module ppy_host
       .mgr_host_ack_valid      (mgr_host_ack_valid),
       .host_mgr_ack_ready      (host_mgr_ack_ready),
       .mgr_host_ack            (mgr_host_ack),
+      .search_host_ack_valid   (search_host_ack_valid),
+      .host_search_ack_ready   (host_search_ack_ready),
+      .search_host_ack         (search_host_ack),
       .dispatch_ack_valid      (dispatch_ack_valid),
       .ack_dispatch_ready      (ack_dispatch_ready),
       .dispatch_ack            (dispatch_ack),
@@ -256,6 +287,18 @@ module ppy_host
   assign source_fifo_valid[SOURCE_LOOPS] = loops_host_record_valid;
   assign source_fifo_record[SOURCE_LOOPS] = loops_host_record;
   assign host_loops_record_ready = fifo_source_ready[SOURCE_LOOPS];
+  assign source_fifo_valid[SOURCE_SEARCH] = search_host_record_valid;
+  assign source_fifo_record[SOURCE_SEARCH] = search_host_record;
+  assign host_search_record_ready = fifo_source_ready[SOURCE_SEARCH];
+  assign source_fifo_valid[SOURCE_SYNC] = sync_host_record_valid;
+  assign source_fifo_record[SOURCE_SYNC] = sync_host_record;
+  assign host_sync_record_ready = fifo_source_ready[SOURCE_SYNC];
+
+  // SYNC_DONE is raised when the sync unit's record is taken by the arbiter
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) sync_regs_done <= 1'b0;
+    else sync_regs_done <= sync_host_record_valid && host_sync_record_ready;
+  end
 
   ppy_host_record_fifo #(
       .NUM_SOURCES(NUM_SOURCES)

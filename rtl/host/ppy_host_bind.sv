@@ -1,2 +1,2 @@
 // Checker binding of the host unit
-bind ppy_host ppy_host_checker u_checker (.*);
+bind ppy_host ppy_host_checker #(.NUM_SOURCES(NUM_SOURCES)) u_checker (.*);

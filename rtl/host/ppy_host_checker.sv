@@ -3,7 +3,9 @@
 // verilator lint_off UNUSEDSIGNAL
 module ppy_host_checker
   import ppy_pkg::*;
-(
+#(
+    parameter int NUM_SOURCES = 6
+) (
     input logic core_clk,
     input logic core_rst_n,
 
@@ -42,9 +44,15 @@ module ppy_host_checker
     input logic                               mgr_host_ack_valid,
     input logic                               host_mgr_ack_ready,
     input ack_t                               mgr_host_ack,
+    input logic                               host_search_cmd_valid,
+    input logic                               search_host_cmd_ready,
+    input cmd_t                               host_search_cmd,
+    input logic                               search_host_ack_valid,
+    input logic                               host_search_ack_ready,
     input logic                               dispatch_ack_valid,
     input logic                               ack_dispatch_ready,
     input ack_t                               dispatch_ack,
+    input logic [            NUM_SOURCES-1:0] fifo_source_ready,
     input logic                               ack_fifo_record_valid,
     input logic                               fifo_ack_record_ready,
     input logic [$clog2(RECORD_FIFO_DEPTH):0] fifo_level,
@@ -65,6 +73,11 @@ module ppy_host_checker
   assert property (@(posedge core_clk) in_reset_q |->
       !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid
       && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
+
+  // No acknowledgment or record taken from a unit in reset
+  a_units_quiet_in_reset :
+  assert property (@(posedge core_clk) in_reset_q |->
+      !host_mgr_ack_ready && !host_search_ack_ready && fifo_source_ready == '0);
 
   // Slave responses hold until taken
   a_b_stable :
@@ -136,25 +149,36 @@ module ppy_host_checker
 
   // Every command leaves the dispatcher once, in push order
   logic mgr_handover;
+  logic search_handover;
   logic local_handover;
   logic [CMD_ID_W-1:0] expected_id_q;
   logic [CMD_ID_W-1:0] handover_id;
 
   assign mgr_handover = host_mgr_cmd_valid && mgr_host_cmd_ready;
+  assign search_handover = host_search_cmd_valid && search_host_cmd_ready;
   assign local_handover = dispatch_ack_valid && ack_dispatch_ready;
-  assign handover_id = mgr_handover ? host_mgr_cmd.cmd_id : dispatch_ack.cmd_id;
+  assign handover_id = mgr_handover ? host_mgr_cmd.cmd_id :
+      search_handover ? host_search_cmd.cmd_id : dispatch_ack.cmd_id;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) expected_id_q <= '0;
-    else if (mgr_handover || local_handover) expected_id_q <= expected_id_q + 1'b1;
+    else if (mgr_handover || search_handover || local_handover)
+      expected_id_q <= expected_id_q + 1'b1;
   end
 
   a_one_handover :
-  assert property (@(posedge core_clk) disable iff (in_reset_q) !(mgr_handover && local_handover));
+  assert property (@(posedge core_clk) disable iff (in_reset_q) $onehot0(
+      {mgr_handover, search_handover, local_handover}
+  ));
 
   a_handover_in_order :
   assert property (@(posedge core_clk) disable iff (in_reset_q)
-      mgr_handover || local_handover |-> handover_id == expected_id_q);
+      mgr_handover || search_handover || local_handover |-> handover_id == expected_id_q);
+
+  // Only ACQ and ABORT go to the search
+  a_search_opcodes :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      host_search_cmd_valid |-> host_search_cmd.opcode inside {OP_ACQ, OP_ABORT});
 
   // The manager acknowledges only commands it holds, each once
   localparam int TRACK = 64;
@@ -184,6 +208,23 @@ module ppy_host_checker
   assert property (@(posedge core_clk) disable iff (in_reset_q)
       mgr_ack_taken |-> at_mgr_q[acked_slot]);
 
+  // The search answers an ACQ only when its capture ends, possibly thousands
+  // of commands later, so its command IDs cannot be tracked in a small table.
+  // We count instead, and the search may never answer more than it was given.
+  int   at_search_q;
+  logic search_ack_taken;
+
+  assign search_ack_taken = search_host_ack_valid && host_search_ack_ready;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) at_search_q <= 0;
+    else at_search_q <= at_search_q + int'(search_handover) - int'(search_ack_taken);
+  end
+
+  a_search_ack_known :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      search_ack_taken |-> at_search_q + int'(search_handover) > 0);
+
   // Each acknowledgment taken becomes exactly one ACK record
   int acks_in_former_q;
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -191,6 +232,7 @@ module ppy_host_checker
       acks_in_former_q <= 0;
     end else begin
       acks_in_former_q <= acks_in_former_q + int'(mgr_ack_taken) + int'(local_handover)
+          + int'(search_host_ack_valid && host_search_ack_ready)
           - int'(ack_fifo_record_valid && fifo_ack_record_ready);
     end
   end

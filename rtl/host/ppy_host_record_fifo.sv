@@ -1,11 +1,12 @@
 // Record arbiter and record FIFO
 //
 // Sources are served round robin, one record a clock, and each record takes
-// the next sequence number as it is written. A record that finds the FIFO full
+// the next sequence number as it is written. The grant is chosen a clock
+// ahead, so no source's ready depends on another source's valid. A record that finds the FIFO full
 // is accepted from its source and dropped. Drops are counted, and the first
 // free entry after a drop goes to an OVERFLOW record carrying the count, ahead
-// of any source. The FIFO is eight 64-bit banks, one per beat, so the writer
-// reads a record beat by beat.
+// of any source. The FIFO is eight 64-bit banks, one per beat, so a record is
+// written in one clock and the writer reads it beat by beat.
 module ppy_host_record_fifo
   import ppy_pkg::*;
 #(
@@ -36,6 +37,11 @@ module ppy_host_record_fifo
 );
 
   localparam int PTR_W = $clog2(RECORD_FIFO_DEPTH);
+
+  // Each bank is made twice the FIFO depth and only its lower half is used.
+  // The RAM wrapper maps only RAMs above 4,096 bits onto macros, and a bank of
+  // exactly 64 words would otherwise be built from 4,096 flops.
+  localparam int BANK_DEPTH = 2 * RECORD_FIFO_DEPTH;
   localparam int SOURCE_W = (NUM_SOURCES > 1) ? $clog2(NUM_SOURCES) : 1;
 
   logic alive_q;
@@ -58,43 +64,56 @@ module ppy_host_record_fifo
 
   assign insert_overflow = alive_q && overflow_pending_nonzero_q && !full;
 
-  // Round robin grant
-  logic [SOURCE_W-1:0] last_grant_q;
-  logic [SOURCE_W-1:0] grant_index;
-  logic                grant_found;
+  // Round robin grant for the next clock. The source granted in this clock is
+  // left out, because its valid still shows the record being taken now.
+  logic                   grant_valid_q;
+  logic [   SOURCE_W-1:0] grant_q;
+  logic [NUM_SOURCES-1:0] candidates;
+  logic [   SOURCE_W-1:0] grant_index;
+  logic                   grant_found;
 
   always_comb begin
-    grant_index = last_grant_q;
+    candidates = source_fifo_valid;
+    if (grant_valid_q) candidates[grant_q] = 1'b0;
+    grant_index = grant_q;
     grant_found = 1'b0;
     for (int offset = 1; offset <= NUM_SOURCES; offset++) begin
       int candidate;
-      candidate = int'(last_grant_q) + offset;
+      candidate = int'(grant_q) + offset;
       if (candidate >= NUM_SOURCES) candidate = candidate - NUM_SOURCES;
-      if (!grant_found && source_fifo_valid[candidate]) begin
+      if (!grant_found && candidates[candidate]) begin
         grant_found = 1'b1;
         grant_index = SOURCE_W'(candidate);
       end
     end
   end
 
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      grant_valid_q <= 1'b0;
+      grant_q <= SOURCE_W'(NUM_SOURCES - 1);
+    end else begin
+      grant_valid_q <= alive_q && grant_found;
+      if (grant_found) grant_q <= grant_index;
+    end
+  end
+
+  // Take the granted record
+  logic offer;
   logic accept;
   logic store_source;
   logic drop_source;
   logic store;
 
-  assign accept = alive_q && !insert_overflow && grant_found;
+  assign offer = alive_q && !insert_overflow && grant_valid_q;
+  assign accept = offer && source_fifo_valid[grant_q];
   assign store_source = accept && !full;
   assign drop_source = accept && full;
   assign store = store_source || insert_overflow;
 
   always_comb begin
     fifo_source_ready = '0;
-    if (accept) fifo_source_ready[grant_index] = 1'b1;
-  end
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) last_grant_q <= SOURCE_W'(NUM_SOURCES - 1);
-    else if (accept) last_grant_q <= grant_index;
+    if (offer) fifo_source_ready[grant_q] = 1'b1;
   end
 
   // Record written this clock
@@ -107,7 +126,7 @@ module ppy_host_record_fifo
     overflow_record.rtype = REC_OVERFLOW;
     overflow_record.sample_time = ingress_host_sample_time;
     overflow_record.payload[SEQ_W-1:0] = overflow_pending_q;
-    stored_record = insert_overflow ? overflow_record : source_fifo_record[grant_index];
+    stored_record = insert_overflow ? overflow_record : source_fifo_record[grant_q];
     stored_record.seq = seq_q;
   end
 
@@ -167,15 +186,15 @@ module ppy_host_record_fifo
 
   for (genvar beat = 0; beat < BURST_BEATS; beat++) begin : g_bank
     ppy_ram_1r1w #(
-        .DEPTH(RECORD_FIFO_DEPTH),
+        .DEPTH(BANK_DEPTH),
         .WIDTH(AXI_DATA_W)
     ) u_bank (
         .clk       (core_clk),
         .write_en  (store),
-        .write_addr(tail_q),
+        .write_addr({1'b0, tail_q}),
         .write_data(stored_record[beat*AXI_DATA_W+:AXI_DATA_W]),
         .read_en   (writer_fifo_read_en && writer_fifo_read_beat == 3'(beat)),
-        .read_addr (head_q),
+        .read_addr ({1'b0, head_q}),
         .read_data (bank_read_data[beat])
     );
   end

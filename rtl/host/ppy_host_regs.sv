@@ -4,7 +4,8 @@
 // write executes once both are held and no B response is waiting. A read that
 // meets an executing write waits one clock, so it returns the written value.
 // A CODE_DATA_HI write is held until the code memory takes the word, and only
-// then does its B response go out.
+// then does its B response go out. The code memory's ready only reaches two
+// flops here, and the rest of the write path sees the handshake a clock later.
 module ppy_host_regs
   import ppy_pkg::*;
 #(
@@ -61,6 +62,9 @@ module ppy_host_regs
     input logic             ack_regs_rejected,
     input logic             fifo_regs_drop,
     input logic [SEQ_W-1:0] fifo_regs_drop_count,
+    input logic             search_regs_acq_done,
+    input logic             sync_regs_done,
+    input logic             search_regs_snapshot_valid,
 
     // Code table load
     output logic        host_code_write_valid,
@@ -198,6 +202,8 @@ module ppy_host_regs
   logic                   b_valid_q;
   logic [            1:0] b_resp_q;
   logic                   code_pending_q;
+  logic                   code_taken_q;
+  logic                   code_handshake;
   logic                   write_go;
   logic                   code_done;
   logic                   write_exec;
@@ -214,8 +220,9 @@ module ppy_host_regs
   assign write_reg = decode(aw_addr_q[AXIL_ADDR_W-1:2]);
   assign write_mask = {{8{w_strb_q[3]}}, {8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}};
   assign write_bits = w_data_q[IRQ_W-1:0] & write_mask[IRQ_W-1:0];
-  assign write_go = aw_full_q && w_full_q && !b_valid_q && !code_pending_q;
-  assign code_done = code_pending_q && code_host_write_ready;
+  assign write_go = aw_full_q && w_full_q && !b_valid_q && !code_pending_q && !code_taken_q;
+  assign code_handshake = code_pending_q && code_host_write_ready;
+  assign code_done = code_taken_q;
   assign write_done = (write_go && write_reg != REG_CODE_DATA_HI) || code_done;
   assign write_exec = write_go || code_done;
 
@@ -412,8 +419,8 @@ module ppy_host_regs
     irq_events[IRQ_QUEUE_OVERFLOW] = queue_overflow;
     irq_events[IRQ_WRITE_ERROR] = writer_regs_error;
     irq_events[IRQ_RECORD_DROP] = fifo_regs_drop;
-    irq_events[IRQ_ACQ_DONE] = 1'b0;
-    irq_events[IRQ_SYNC_DONE] = 1'b0;
+    irq_events[IRQ_ACQ_DONE] = search_regs_acq_done;
+    irq_events[IRQ_SYNC_DONE] = sync_regs_done;
   end
 
   assign irq_clear = writes(REG_IRQ_STATUS) ? write_bits[IRQ_W-1:0] : '0;
@@ -478,15 +485,20 @@ module ppy_host_regs
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) code_taken_q <= 1'b0;
+    else code_taken_q <= code_handshake;
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      code_pending_q <= 1'b0;
+      code_pending_q <= '0;
       code_write_q   <= '0;
     end else if (writes(REG_CODE_DATA_HI)) begin
       code_pending_q <= 1'b1;
       code_write_q.data <= {w_data_q, code_data_lo_q};
       code_write_q.addr <= code_addr_q;
       code_write_q.secondary <= code_secondary_q;
-    end else if (code_done) begin
+    end else if (code_handshake) begin
       code_pending_q <= 1'b0;
     end
   end
@@ -576,7 +588,11 @@ module ppy_host_regs
       REG_CTRL: read_value = {30'b0, ctrl_update_records_q, ctrl_two_bit_q};
       REG_STATUS: begin
         read_value = {
-          28'b0, 1'b0, writer_regs_running, status_write_error_q, status_queue_overflow_q
+          28'b0,
+          search_regs_snapshot_valid,
+          writer_regs_running,
+          status_write_error_q,
+          status_queue_overflow_q
         };
       end
       REG_SAMPLE_TIME_LO: read_value = ingress_host_sample_time[31:0];

@@ -5,7 +5,9 @@ module tb_host;
   localparam int NUM_CHANNELS = 8;
   localparam int NUM_LANES = 64;
   localparam int WATCHDOG_CLOCKS = 2_000_000;
-  localparam int NUM_SOURCES = 3;
+  localparam int NUM_SOURCES = 5;
+  localparam int SOURCE_SEARCH = 3;
+  localparam int SOURCE_SYNC = 4;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
@@ -43,6 +45,9 @@ module tb_host;
   localparam int IRQ_QUEUE_OVERFLOW = 2;
   localparam int IRQ_WRITE_ERROR = 3;
   localparam int IRQ_RECORD_DROP = 4;
+  localparam int IRQ_ACQ_DONE = 5;
+  localparam int IRQ_SYNC_DONE = 6;
+  localparam int STATUS_SNAPSHOT_VALID = 3;
 
   // Clock and reset
   logic core_clk = 1'b0;
@@ -84,73 +89,93 @@ module tb_host;
   record_t source_record[NUM_SOURCES];
   logic host_code_write_valid, code_host_write_ready;
   code_write_t host_code_write;
+  logic host_search_cmd_valid, search_host_cmd_ready;
+  cmd_t host_search_cmd;
+  logic search_host_ack_valid, host_search_ack_ready;
+  ack_t search_host_ack;
+  logic search_host_snapshot_valid = 1'b0;
+  logic search_host_acq_done = 1'b0;
 
   ppy_host #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_LANES   (NUM_LANES)
   ) dut (
-      .core_clk                (core_clk),
-      .core_rst_n              (core_rst_n),
-      .s_axil_awvalid          (s_axil_awvalid),
-      .s_axil_awready          (s_axil_awready),
-      .s_axil_awaddr           (s_axil_awaddr),
-      .s_axil_awprot           (3'b000),
-      .s_axil_wvalid           (s_axil_wvalid),
-      .s_axil_wready           (s_axil_wready),
-      .s_axil_wdata            (s_axil_wdata),
-      .s_axil_wstrb            (s_axil_wstrb),
-      .s_axil_bvalid           (s_axil_bvalid),
-      .s_axil_bready           (s_axil_bready),
-      .s_axil_bresp            (s_axil_bresp),
-      .s_axil_arvalid          (s_axil_arvalid),
-      .s_axil_arready          (s_axil_arready),
-      .s_axil_araddr           (s_axil_araddr),
-      .s_axil_arprot           (3'b000),
-      .s_axil_rvalid           (s_axil_rvalid),
-      .s_axil_rready           (s_axil_rready),
-      .s_axil_rdata            (s_axil_rdata),
-      .s_axil_rresp            (s_axil_rresp),
-      .m_axi_awvalid           (m_axi_awvalid),
-      .m_axi_awready           (m_axi_awready),
-      .m_axi_awid              (m_axi_awid),
-      .m_axi_awaddr            (m_axi_awaddr),
-      .m_axi_awlen             (m_axi_awlen),
-      .m_axi_awsize            (m_axi_awsize),
-      .m_axi_awburst           (m_axi_awburst),
-      .m_axi_awcache           (m_axi_awcache),
-      .m_axi_awprot            (m_axi_awprot),
-      .m_axi_wvalid            (m_axi_wvalid),
-      .m_axi_wready            (m_axi_wready),
-      .m_axi_wdata             (m_axi_wdata),
-      .m_axi_wstrb             (m_axi_wstrb),
-      .m_axi_wlast             (m_axi_wlast),
-      .m_axi_bvalid            (m_axi_bvalid),
-      .m_axi_bready            (m_axi_bready),
-      .m_axi_bid               (m_axi_bid),
-      .m_axi_bresp             (m_axi_bresp),
-      .irq                     (irq),
-      .host_cfg                (host_cfg),
-      .ingress_host_sample_time(sample_time),
-      .corr_host_block_done    (1'b0),
-      .corr_host_block_clocks  (14'd0),
-      .host_mgr_cmd_valid      (host_mgr_cmd_valid),
-      .mgr_host_cmd_ready      (mgr_host_cmd_ready),
-      .host_mgr_cmd            (host_mgr_cmd),
-      .mgr_host_ack_valid      (mgr_host_ack_valid),
-      .host_mgr_ack_ready      (host_mgr_ack_ready),
-      .mgr_host_ack            (mgr_host_ack),
-      .mgr_host_record_valid   (source_valid[0]),
-      .host_mgr_record_ready   (source_ready[0]),
-      .mgr_host_record         (source_record[0]),
-      .corr_host_record_valid  (source_valid[1]),
-      .host_corr_record_ready  (source_ready[1]),
-      .corr_host_record        (source_record[1]),
-      .loops_host_record_valid (source_valid[2]),
-      .host_loops_record_ready (source_ready[2]),
-      .loops_host_record       (source_record[2]),
-      .host_code_write_valid   (host_code_write_valid),
-      .code_host_write_ready   (code_host_write_ready),
-      .host_code_write         (host_code_write)
+      .core_clk                  (core_clk),
+      .core_rst_n                (core_rst_n),
+      .s_axil_awvalid            (s_axil_awvalid),
+      .s_axil_awready            (s_axil_awready),
+      .s_axil_awaddr             (s_axil_awaddr),
+      .s_axil_awprot             (3'b000),
+      .s_axil_wvalid             (s_axil_wvalid),
+      .s_axil_wready             (s_axil_wready),
+      .s_axil_wdata              (s_axil_wdata),
+      .s_axil_wstrb              (s_axil_wstrb),
+      .s_axil_bvalid             (s_axil_bvalid),
+      .s_axil_bready             (s_axil_bready),
+      .s_axil_bresp              (s_axil_bresp),
+      .s_axil_arvalid            (s_axil_arvalid),
+      .s_axil_arready            (s_axil_arready),
+      .s_axil_araddr             (s_axil_araddr),
+      .s_axil_arprot             (3'b000),
+      .s_axil_rvalid             (s_axil_rvalid),
+      .s_axil_rready             (s_axil_rready),
+      .s_axil_rdata              (s_axil_rdata),
+      .s_axil_rresp              (s_axil_rresp),
+      .m_axi_awvalid             (m_axi_awvalid),
+      .m_axi_awready             (m_axi_awready),
+      .m_axi_awid                (m_axi_awid),
+      .m_axi_awaddr              (m_axi_awaddr),
+      .m_axi_awlen               (m_axi_awlen),
+      .m_axi_awsize              (m_axi_awsize),
+      .m_axi_awburst             (m_axi_awburst),
+      .m_axi_awcache             (m_axi_awcache),
+      .m_axi_awprot              (m_axi_awprot),
+      .m_axi_wvalid              (m_axi_wvalid),
+      .m_axi_wready              (m_axi_wready),
+      .m_axi_wdata               (m_axi_wdata),
+      .m_axi_wstrb               (m_axi_wstrb),
+      .m_axi_wlast               (m_axi_wlast),
+      .m_axi_bvalid              (m_axi_bvalid),
+      .m_axi_bready              (m_axi_bready),
+      .m_axi_bid                 (m_axi_bid),
+      .m_axi_bresp               (m_axi_bresp),
+      .irq                       (irq),
+      .host_cfg                  (host_cfg),
+      .ingress_host_sample_time  (sample_time),
+      .corr_host_block_done      (1'b0),
+      .corr_host_block_clocks    (14'd0),
+      .host_mgr_cmd_valid        (host_mgr_cmd_valid),
+      .mgr_host_cmd_ready        (mgr_host_cmd_ready),
+      .host_mgr_cmd              (host_mgr_cmd),
+      .mgr_host_ack_valid        (mgr_host_ack_valid),
+      .host_mgr_ack_ready        (host_mgr_ack_ready),
+      .mgr_host_ack              (mgr_host_ack),
+      .mgr_host_record_valid     (source_valid[0]),
+      .host_mgr_record_ready     (source_ready[0]),
+      .mgr_host_record           (source_record[0]),
+      .corr_host_record_valid    (source_valid[1]),
+      .host_corr_record_ready    (source_ready[1]),
+      .corr_host_record          (source_record[1]),
+      .loops_host_record_valid   (source_valid[2]),
+      .host_loops_record_ready   (source_ready[2]),
+      .loops_host_record         (source_record[2]),
+      .host_search_cmd_valid     (host_search_cmd_valid),
+      .search_host_cmd_ready     (search_host_cmd_ready),
+      .host_search_cmd           (host_search_cmd),
+      .search_host_ack_valid     (search_host_ack_valid),
+      .host_search_ack_ready     (host_search_ack_ready),
+      .search_host_ack           (search_host_ack),
+      .search_host_record_valid  (source_valid[SOURCE_SEARCH]),
+      .host_search_record_ready  (source_ready[SOURCE_SEARCH]),
+      .search_host_record        (source_record[SOURCE_SEARCH]),
+      .search_host_snapshot_valid(search_host_snapshot_valid),
+      .search_host_acq_done      (search_host_acq_done),
+      .sync_host_record_valid    (source_valid[SOURCE_SYNC]),
+      .host_sync_record_ready    (source_ready[SOURCE_SYNC]),
+      .sync_host_record          (source_record[SOURCE_SYNC]),
+      .host_code_write_valid     (host_code_write_valid),
+      .code_host_write_ready     (code_host_write_ready),
+      .host_code_write           (host_code_write)
   );
 
   // Bookkeeping
@@ -345,6 +370,7 @@ module tb_host;
     logic [7:0] channel;
     logic [15:0] generation;
     logic [37:0] start_block;
+    logic [15:0] detail;
     bit seen;
   } expected_ack_t;
 
@@ -356,8 +382,13 @@ module tb_host;
   bit mgr_hold = 0;
   int mgr_unexpected = 0;
 
+  // While set, the stand-ins leave their acknowledgment outputs to the reset probe
+  bit ack_probe = 0;
+
   always @(posedge core_clk) begin
-    if (!core_rst_n) begin
+    if (ack_probe) begin
+      mgr_host_cmd_ready <= 1'b0;
+    end else if (!core_rst_n) begin
       mgr_received.delete();
       mgr_ack_queue.delete();
       mgr_host_cmd_ready <= 1'b0;
@@ -385,6 +416,7 @@ module tb_host;
             8'(ack.channel),
             ack.generation,
             ack.start_block,
+            16'h0,
             0
         };
       end
@@ -401,7 +433,84 @@ module tb_host;
     end
   end
 
-  // Record sources (channel manager, correlator, loops)
+  // Search stand-in, one acknowledgment per command like the search's own
+  // check pipeline, and ready low for two clocks after each command
+  cmd_t expected_to_search[int];
+  cmd_t search_received[$];
+  ack_t search_ack_queue[$];
+  int search_ready_percent = 100;
+  int search_unexpected = 0;
+  int search_busy_clocks = 0;
+
+  function automatic bit search_cmd_matches(input cmd_t received, input cmd_t expected);
+    // ABORT names no descriptor, so its descriptor field is not compared
+    if (received.opcode != expected.opcode || received.cmd_id != expected.cmd_id
+        || received.args != expected.args)
+      return 0;
+    return received.opcode != OP_ACQ || received.desc == expected.desc;
+  endfunction
+
+  always @(posedge core_clk) begin
+    if (ack_probe) begin
+      search_host_cmd_ready <= 1'b0;
+    end else if (!core_rst_n) begin
+      search_received.delete();
+      search_ack_queue.delete();
+      search_host_cmd_ready <= 1'b0;
+      search_host_ack_valid <= 1'b0;
+      search_host_ack <= '0;
+      search_busy_clocks = 0;
+    end else begin
+      if (host_search_cmd_valid && search_host_cmd_ready) begin
+        ack_t ack;
+        int id;
+        ack_status_e acq_statuses[4] = '{ACK_OK, ACK_BUSY, ACK_BAD_SEARCH, ACK_ABORTED};
+        id = int'(host_search_cmd.cmd_id);
+        search_received.push_back(host_search_cmd);
+        if (!expected_to_search.exists(
+                id
+            ) || !search_cmd_matches(
+                host_search_cmd, expected_to_search[id]
+            ))
+          search_unexpected++;
+        ack = '0;
+        ack.cmd_id = host_search_cmd.cmd_id;
+        ack.opcode = host_search_cmd.opcode;
+        ack.status = (host_search_cmd.opcode == OP_ACQ) ? acq_statuses[$urandom_range(0, 3)] :
+            ACK_OK;
+        ack.detail = (host_search_cmd.opcode == OP_ACQ) ? host_search_cmd.args[0][15:0] : 16'h0;
+        search_ack_queue.push_back(ack);
+        expected_acks[id] = '{
+            ack.cmd_id,
+            ack.opcode,
+            ack.status,
+            8'd0,
+            16'd0,
+            38'd0,
+            ack.detail,
+            0
+        };
+        search_busy_clocks = 2;
+      end
+      if (search_busy_clocks > 0) begin
+        search_host_cmd_ready <= 1'b0;
+        search_busy_clocks--;
+      end else begin
+        search_host_cmd_ready <= ($urandom_range(0, 99) < search_ready_percent);
+      end
+      if (search_host_ack_valid && host_search_ack_ready) begin
+        void'(search_ack_queue.pop_front());
+        search_host_ack_valid <= 1'b0;
+      end else if (!search_host_ack_valid && search_ack_queue.size() > 0 && $urandom_range(
+              0, 3
+          ) == 0) begin
+        search_host_ack_valid <= 1'b1;
+        search_host_ack <= search_ack_queue[0];
+      end
+    end
+  end
+
+  // Record sources (channel manager, correlator, loops, search, sync)
   record_t source_pending[NUM_SOURCES][$];
   record_t source_expected[NUM_SOURCES][int];
   int source_serial[NUM_SOURCES];
@@ -434,7 +543,7 @@ module tb_host;
 
   function automatic record_t make_source_record(input int source);
     record_t record;
-    record_type_e types[NUM_SOURCES] = '{REC_SWAP, REC_LATCH, REC_UPDATE};
+    record_type_e types[NUM_SOURCES] = '{REC_SWAP, REC_LATCH, REC_UPDATE, REC_ACQ, REC_SYNC};
     record = '0;
     record.rtype = types[source];
     record.channel = 8'($urandom_range(0, NUM_CHANNELS - 1));
@@ -494,6 +603,7 @@ module tb_host;
     end
     expected_acks.delete();
     expected_to_mgr.delete();
+    expected_to_search.delete();
   endfunction
 
   function automatic void check_record(input record_t record, input int index);
@@ -526,6 +636,8 @@ module tb_host;
               record.channel,
               record.generation
               ));
+          check(record.payload[47:32] == expected.detail, $sformatf(
+                "ACK %0d: detail %0h, expected %0h", id, record.payload[47:32], expected.detail));
         end
       end
       REC_OVERFLOW: begin
@@ -816,6 +928,7 @@ module tb_host;
                    || opcode == OP_SYNC) ? {2'b0, arg0[5:0]} : 8'd0;
     ack.generation = 0;
     ack.start_block = 0;
+    ack.detail = 0;
     ack.seen = 0;
     expected_acks[id] = ack;
   endfunction
@@ -828,6 +941,7 @@ module tb_host;
     logic [31:0] arg0;
     cmd_t expected;
     bit to_mgr;
+    bit to_search;
     logic [7:0] status;
     for (int arg = 0; arg < 6; arg++) begin
       pushed_args[arg] = $urandom;
@@ -843,6 +957,7 @@ module tb_host;
     end
     check(resp == OKAY, "push not accepted");
     to_mgr = 0;
+    to_search = 0;
     status = ACK_OK;
     case (opcode)
       OP_TRK: begin
@@ -850,12 +965,12 @@ module tb_host;
         else if (descriptor_spc[arg0[10:8]][5:0] == 0) status = ACK_BAD_DESCRIPTOR;
         else to_mgr = 1;
       end
-      OP_RECFG, OP_STOP: begin
+      OP_RECFG, OP_STOP, OP_SYNC: begin
         if (arg0[5:0] >= NUM_CHANNELS) status = ACK_BAD_CHANNEL;
         else to_mgr = 1;
       end
       OP_LATCH: to_mgr = 1;
-      OP_ACQ, OP_ABORT, OP_SYNC: status = ACK_UNSUPPORTED;
+      OP_ACQ, OP_ABORT: to_search = 1;
       default: status = ACK_BAD_OPCODE;
     endcase
     if (to_mgr) begin
@@ -865,6 +980,13 @@ module tb_host;
       for (int arg = 0; arg < 6; arg++) expected.args[arg] = pushed_args[arg];
       expected.desc = read_descriptor(int'(arg0[10:8]));
       expected_to_mgr[next_cmd_id] = expected;
+    end else if (to_search) begin
+      expected = '0;
+      expected.cmd_id = 16'(next_cmd_id);
+      expected.opcode = opcode_e'(opcode);
+      for (int arg = 0; arg < 6; arg++) expected.args[arg] = pushed_args[arg];
+      expected.desc = read_descriptor(int'(arg0[18:16]));
+      expected_to_search[next_cmd_id] = expected;
     end else begin
       expect_local_ack(next_cmd_id, opcode, arg0, status);
     end
@@ -920,6 +1042,7 @@ module tb_host;
     program_descriptors();
     write_reg(IRQ_MASK, 32'(1 << IRQ_CMD_REJECTED));
     mgr_ready_percent = 40;
+    search_ready_percent = 50;
     opcodes = '{
         OP_TRK,
         OP_RECFG,
@@ -944,6 +1067,11 @@ module tb_host;
           ));
     check(mgr_received.size() == expected_to_mgr.size(), $sformatf(
           "manager got %0d commands, expected %0d", mgr_received.size(), expected_to_mgr.size()));
+    check(search_unexpected == 0, $sformatf(
+          "%0d commands reached the search wrongly", search_unexpected));
+    check(search_received.size() == expected_to_search.size(), $sformatf(
+          "search got %0d commands, expected %0d", search_received.size(), expected_to_search.size()
+          ));
     read_reg(CMD_STATUS, data);
     check(data == {16'(next_cmd_id - 1), 16'd0}, $sformatf("CMD_STATUS 0x%08h", data));
     read_reg(IRQ_STATUS, irq_status);
@@ -954,6 +1082,7 @@ module tb_host;
     repeat (3) @(posedge core_clk);
     check(!irq, "irq still high after clear");
     mgr_ready_percent = 100;
+    search_ready_percent = 100;
     end_test();
   endtask
 
@@ -1218,6 +1347,120 @@ module tb_host;
     end_test();
   endtask
 
+  // ACQ_DONE follows the search's done pulse, SYNC_DONE a sync record taken
+  // by the arbiter, and STATUS.SNAPSHOT_VALID the search's snapshot flag
+  task automatic test_search_sync_events();
+    logic [31:0] value;
+    begin_test("search_sync_events");
+    write_reg(IRQ_MASK, 0);
+    write_reg(IRQ_STATUS, 32'h7F);
+    read_reg(IRQ_STATUS, value);
+    check(value[IRQ_SYNC_DONE:IRQ_ACQ_DONE] == 2'b00, "ACQ_DONE or SYNC_DONE set without an event");
+
+    search_host_snapshot_valid <= 1'b1;
+    repeat (2) @(posedge core_clk);
+    read_reg(STATUS, value);
+    check(value[STATUS_SNAPSHOT_VALID], "STATUS.SNAPSHOT_VALID clear with a valid snapshot");
+    search_host_snapshot_valid <= 1'b0;
+    repeat (2) @(posedge core_clk);
+    read_reg(STATUS, value);
+    check(!value[STATUS_SNAPSHOT_VALID], "STATUS.SNAPSHOT_VALID set without a snapshot");
+
+    search_host_acq_done <= 1'b1;
+    @(posedge core_clk);
+    search_host_acq_done <= 1'b0;
+    repeat (3) @(posedge core_clk);
+    read_reg(IRQ_STATUS, value);
+    check(value[IRQ_ACQ_DONE] && !value[IRQ_SYNC_DONE], $sformatf(
+          "IRQ_STATUS 0x%02h after a search finished", value));
+    check(!irq, "irq high with ACQ_DONE masked");
+    write_reg(IRQ_MASK, 32'(1 << IRQ_ACQ_DONE));
+    repeat (3) @(posedge core_clk);
+    check(irq, "irq low with ACQ_DONE set and enabled");
+    write_reg(IRQ_STATUS, 32'(1 << IRQ_ACQ_DONE));
+    repeat (3) @(posedge core_clk);
+    check(!irq, "irq high after ACQ_DONE was cleared");
+
+    write_reg(IRQ_MASK, 32'(1 << IRQ_SYNC_DONE));
+    inject(SOURCE_SYNC, 1);
+    while (pending_total() > 0) @(posedge core_clk);
+    repeat (3) @(posedge core_clk);
+    read_reg(IRQ_STATUS, value);
+    check(value[IRQ_SYNC_DONE] && !value[IRQ_ACQ_DONE], $sformatf(
+          "IRQ_STATUS 0x%02h after a sync record", value));
+    check(irq, "irq low with SYNC_DONE set and enabled");
+    write_reg(IRQ_STATUS, 32'(1 << IRQ_SYNC_DONE));
+
+    // A search record alone raises neither bit
+    inject(SOURCE_SEARCH, 1);
+    while (pending_total() > 0) @(posedge core_clk);
+    repeat (3) @(posedge core_clk);
+    read_reg(IRQ_STATUS, value);
+    check(value[IRQ_SYNC_DONE:IRQ_ACQ_DONE] == 2'b00, $sformatf(
+          "IRQ_STATUS 0x%02h after a search record without the done pulse", value));
+    write_reg(IRQ_MASK, 0);
+    drain_all(20000);
+    end_test();
+  endtask
+
+  // Both acknowledgment inputs are offered an acknowledgment through a core
+  // reset. Neither may be taken while the reset is asserted or in the first
+  // clock after it is released, the same rule as for every AXI channel.
+  logic reset_seen_q = 1'b0;
+  int   probe_violations = 0;
+
+  always @(posedge core_clk) reset_seen_q <= core_rst_n;
+
+  always @(negedge core_clk) begin
+    if (ack_probe && (!core_rst_n || !reset_seen_q) &&
+        (host_mgr_ack_ready || host_search_ack_ready)) begin
+      probe_violations++;
+      if (probe_violations <= 3)
+        $display("  ack taken with core_rst_n %0b at cycle %0d", core_rst_n, cycle);
+    end
+  end
+
+  task automatic test_reset_ack_ports();
+    ack_t probe_ack;
+    begin_test("reset_ack_ports");
+    probe_violations = 0;
+    probe_ack = '0;
+    probe_ack.cmd_id = 16'hBEEF;
+    probe_ack.opcode = OP_TRK;
+    probe_ack.status = ACK_OK;
+    ack_probe = 1;
+    @(posedge core_clk);
+    mgr_host_ack_valid <= 1'b1;
+    mgr_host_ack <= probe_ack;
+    search_host_ack_valid <= 1'b1;
+    search_host_ack <= probe_ack;
+    apply_reset(4);
+    @(posedge core_clk);
+    mgr_host_ack_valid <= 1'b0;
+    search_host_ack_valid <= 1'b0;
+    mgr_received.delete();
+    mgr_ack_queue.delete();
+    search_received.delete();
+    search_ack_queue.delete();
+    search_busy_clocks = 0;
+    @(posedge core_clk);
+    ack_probe = 0;
+    check(probe_violations == 0, $sformatf(
+          "%0d clocks with an acknowledgment taken in or right after reset", probe_violations));
+
+    // Nothing of the offered acknowledgment reaches the ring
+    reset_ring_model();
+    next_cmd_id = 0;
+    program_descriptors();
+    setup_ring(40'h00_4000_0000, 5);
+    push_command(OP_LATCH, 1);
+    wait_acks_written(20000);
+    drain_all(20000);
+    check(ack_records_seen == 1, $sformatf(
+          "%0d ACK records after reset, expected 1", ack_records_seen));
+    end_test();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1258,7 +1501,9 @@ module tb_host;
     test_ring_full_drain();
     test_write_error();
     test_watermark();
+    test_search_sync_events();
     test_reset_mid_traffic();
+    test_reset_ack_ports();
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
