@@ -119,6 +119,11 @@ package ppy_model_pkg;
     );
   endfunction
 
+  function automatic string status_text(int unsigned status);
+    ack_status_e value = ack_status_e'(status);
+    return value.name() == "" ? $sformatf("0x%02x", status) : value.name();
+  endfunction
+
   // Generation a is not older than b (16-bit wrap)
   function automatic bit gen_not_before(longint unsigned a, longint unsigned b);
     return ((a - b) & GEN_MASK) < 64'h8000;
@@ -384,9 +389,6 @@ package ppy_model_pkg;
     longint unsigned ack_time;
     int unsigned ack_gen;
     longint unsigned start_block;
-
-    bit latch_time_known;
-    longint unsigned latch_time;
 
     function bit accepted();
       return acked && (status == ACK_OK || status == ACK_OK_REPLACED);
@@ -801,6 +803,10 @@ package ppy_model_pkg;
     int unsigned generation;
     loop_settings_t active;
     bit shadow_pending;
+    bit sec_wipe;
+    bit sec_polarity;
+    int unsigned sec_slot;
+    int unsigned sec_len;
 
     function ppy_model_track_state copy();
       ppy_model_track_state other = new();
@@ -826,9 +832,26 @@ package ppy_model_pkg;
       other.generation = generation;
       other.active = active;
       other.shadow_pending = shadow_pending;
+      other.sec_wipe = sec_wipe;
+      other.sec_polarity = sec_polarity;
+      other.sec_slot = sec_slot;
+      other.sec_len = sec_len;
       return other;
     endfunction
   endclass
+
+  typedef enum {
+    SHADOW_RECFG,
+    SHADOW_RESTART,
+    SHADOW_WIPE
+  } shadow_kind_e;
+
+  typedef enum {
+    SYNC_NONE,
+    SYNC_RESTART,
+    SYNC_ACCUMULATE,
+    SYNC_WIPE
+  } sync_state_e;
 
   // One tracking channel: command effects, per-sample arithmetic and record matching
   class ppy_model_channel;
@@ -857,21 +880,50 @@ package ppy_model_pkg;
     int unsigned modulation;
     int unsigned samples_per_chip;
     int unsigned carrier_ratio;
-    bit sec_wipe;
-    bit sec_polarity;
-    int unsigned sec_slot;
-    int unsigned sec_len;
     bit [BOC_MASK_W-1:0] boc_mask;
     bit update_records;
     int unsigned task_number;
 
-    // shadow written by RECFG
+    // shadow written by RECFG or by the restart and wipe steps of SYNC, and the blocks from
+    // which it may and by which it must have been written
     loop_settings_t shadow;
+    shadow_kind_e shadow_kind;
     bit shadow_at_sec;
     int unsigned shadow_version;
     ppy_model_cmd shadow_cmd;
+    longint unsigned shadow_first;
+    longint unsigned shadow_must;
+    int unsigned shadow_advance;
+
+    // secondary code synchronization
+    sync_state_e sync_state;
+    ppy_model_cmd sync_cmd;
+    int unsigned sync_len;
+    int unsigned sync_slot;
+    int unsigned sync_k;
+    loop_settings_t sync_follow;
+    int unsigned sync_generation;
+    int unsigned sync_count;
+    int sync_sums[MAX_SEC_LEN];
+    longint unsigned sync_first_time;
+    longint unsigned sync_last_time;
+    int unsigned sync_delay;
+    bit sync_polarity;
+    bit sync_wipe_waiting;
+    longint unsigned sync_restart_time;
+    longint unsigned sync_wipe_time;
+    bit sync_wiped_once;
+    bit [511:0] sync_expected[$];
+    bit sync_optional[$];
+    bit [511:0] sync_queue[$];
+    int unsigned sync_jobs;
+    int unsigned syncs_checked;
 
     ppy_model_cmd latches[$];
+    ppy_model_cmd latches_covered[$];
+    bit latch_optional[int unsigned];
+    int unsigned latch_records;
+    int unsigned latch_records_lost;
     due_update_t updates_due[$];
 
     // records read from the ring and not yet matched
@@ -891,6 +943,7 @@ package ppy_model_pkg;
     bit replica[REPLICA_SAMPLES];
     bit epoch_flag[BLOCK];
     bit sec_epoch_flag[BLOCK];
+    int unsigned epoch_sec_index[BLOCK];
 
     // counts for the report
     int unsigned dumps_checked;
@@ -925,8 +978,18 @@ package ppy_model_pkg;
       task_cmd = null;
       shadow_version = 0;
       shadow_cmd = null;
+      shadow_kind = SHADOW_RECFG;
+      sync_state = SYNC_NONE;
+      sync_cmd = null;
+      sync_wipe_waiting = 1'b0;
+      sync_wiped_once = 1'b0;
+      sync_expected.delete();
+      sync_optional.delete();
+      sync_queue.delete();
       task_number = 0;
       latches.delete();
+      latches_covered.delete();
+      latch_optional.delete();
       updates_due.delete();
       dump_queue.delete();
       swap_queue.delete();
@@ -952,6 +1015,10 @@ package ppy_model_pkg;
           dumps_received++;
         end
         REC_SWAP:  swap_queue.push_back(rec);
+        REC_SYNC: begin
+          sync_queue.push_back(rec);
+          match_sync(1'b0);
+        end
         REC_LATCH: latch_queue.push_back(rec);
         REC_UPDATE: begin
           // The DUMP of a dump is written before its UPDATE. Its DUMP may also have been
@@ -1049,6 +1116,7 @@ package ppy_model_pkg;
                    cmd.ack_gen,
                    (st.generation + 1) & GEN_MASK
                    ));
+      cancel_sync(cmd);
       drain_before(cmd.ack_gen, mode == LOST);
       if (mode == LOST) begin
         unchecked_gen_valid = 1'b1;
@@ -1062,10 +1130,6 @@ package ppy_model_pkg;
       carrier_ratio = cmd.desc_ratio;
       code_slot = cmd.args[0][23:16];
       code_len = cmd.args[1][13:0];
-      sec_wipe = 1'b0;
-      sec_polarity = 1'b0;
-      sec_slot = 0;
-      sec_len = 0;
       boc_mask = cmd.boc_mask;
       update_records = cmd.update_records;
       task_number = (task_number + 1) & 8'hFF;
@@ -1115,8 +1179,13 @@ delta %0d is not below 2^31", cmd.id, index, cmd.start_block, cmd.args[4], delta
       st.active.dll_bw = cmd.args[5][31:24];
       st.active.tcoh_samples = cmd.args[5][7:0] * code_len * samples_per_chip;
       st.shadow_pending = 1'b0;
+      st.sec_wipe = 1'b0;
+      st.sec_polarity = 1'b0;
+      st.sec_slot = 0;
+      st.sec_len = 0;
 
       latches.delete();
+      latches_covered.delete();
       updates_due.delete();
       mode  = RUN;
       block = cmd.start_block;
@@ -1140,6 +1209,7 @@ delta %0d is not below 2^31", cmd.id, index, cmd.start_block, cmd.args[4], delta
                    cmd.ack_gen,
                    (st.generation + 1) & GEN_MASK
                    ));
+      cancel_sync(cmd);
       drain_before(cmd.ack_gen, mode == LOST);
       if (mode == LOST) begin
         unchecked_gen_valid = 1'b1;
@@ -1148,6 +1218,7 @@ delta %0d is not below 2^31", cmd.id, index, cmd.start_block, cmd.args[4], delta
       st.generation = cmd.ack_gen;
       st.shadow_pending = 1'b0;
       latches.delete();
+      latches_covered.delete();
       updates_due.delete();
       task_number = (task_number + 1) & 8'hFF;
       mode = IDLE;
@@ -1177,12 +1248,20 @@ delta %0d is not below 2^31", cmd.id, index, cmd.start_block, cmd.args[4], delta
                 (mode != IDLE && cmd.ack_gen == ((st.generation + 1) & GEN_MASK))))
             store.fail($sformatf("ACK of rejected command id %0d ch %0d: generation %0d, %0d \
 in force", cmd.id, index, cmd.ack_gen, st.generation));
+          if (mode != IDLE) check_sync_rejection(cmd);
           cmd_next++;
           continue;
         end
 
         case (cmd.opcode)
           OP_TRK: begin
+            // TRK ends a sync at its acknowledgment, so a wipe of the old task no longer applies
+            if (mode != IDLE && cmd.start_block > b && sync_state != SYNC_NONE && b >= must_block(
+                    cmd.ack_time
+                )) begin
+              cancel_sync(cmd);
+              if (shadow_kind != SHADOW_RECFG) st.shadow_pending = 1'b0;
+            end
             if (mode != IDLE && cmd.start_block > b) return 1;
             if (cmd.start_block < b)
               store.fail($sformatf(
@@ -1217,9 +1296,22 @@ in force", cmd.id, index, cmd.ack_gen, st.generation));
             if (!reached) return 1;
             if (st.shadow_pending && cmd.status == ACK_OK) begin
               if (b <= must_block(cmd.ack_time)) return 1;
-              store.fail($sformatf("RECFG id %0d ch %0d acknowledged OK, but shadow version %0d \
-was still pending", cmd.id, index, shadow_version));
+              store.fail($sformatf("RECFG id %0d ch %0d acknowledged OK, but the %s shadow was \
+still pending", cmd.id, index, shadow_kind.name()));
             end
+            if (st.shadow_pending && shadow_kind != SHADOW_RECFG) begin
+              if (b <= must_block(cmd.ack_time)) return 1;
+              store.fail($sformatf("RECFG id %0d ch %0d acknowledged %s while the %s shadow was \
+pending, BUSY expected", cmd.id, index, status_text(cmd.status), shadow_kind.name()));
+            end
+            if (cmd.args[0][8] && !st.sec_wipe) begin
+              if (b <= must_block(cmd.ack_time)) return 1;
+              store.fail($sformatf("RECFG id %0d ch %0d at a secondary epoch acknowledged %s, but \
+the code is not wiped", cmd.id, index, status_text(cmd.status)));
+            end
+            if (sync_state == SYNC_ACCUMULATE && cmd.args[5][7:0] != st.active.tcoh)
+              store.fail($sformatf("RECFG id %0d ch %0d changes tcoh while the channel syncs and \
+was acknowledged %s, SYNC_TCOH expected", cmd.id, index, status_text(cmd.status)));
             if (cmd.ack_gen != st.generation && cmd.ack_gen != ((st.generation + 1) & GEN_MASK))
               store.fail($sformatf(
                          "ACK of RECFG id %0d ch %0d: generation %0d, %0d in force",
@@ -1239,13 +1331,46 @@ was still pending", cmd.id, index, shadow_version));
             shadow_at_sec = cmd.args[0][8];
             shadow_version = (shadow_version + 1) & 4'hF;
             shadow_cmd = cmd;
+            shadow_kind = SHADOW_RECFG;
+            shadow_first = first_block(cmd.push_time);
+            shadow_must = must_block(cmd.ack_time);
             st.shadow_pending = 1'b1;
+            cmd_next++;
+          end
+
+          OP_SYNC: begin
+            if (mode == IDLE) begin
+              cmd_next++;
+              continue;
+            end
+            if (!reached) return 1;
+            if (st.shadow_pending && b <= must_block(cmd.ack_time)) return 1;
+            if (cmd.ack_gen != st.generation && cmd.ack_gen != ((st.generation + 1) & GEN_MASK))
+              store.fail($sformatf(
+                         "ACK of SYNC id %0d ch %0d: generation %0d, %0d in force",
+                         cmd.id,
+                         index,
+                         cmd.ack_gen,
+                         st.generation
+                         ));
+            if (sync_state != SYNC_NONE)
+              store.fail($sformatf(
+                         "SYNC id %0d ch %0d accepted while the channel syncs", cmd.id, index));
+            if (st.shadow_pending)
+                store.fail($sformatf("SYNC id %0d ch %0d acknowledged OK while a RECFG shadow was \
+pending, BUSY expected", cmd.id, index));
+            start_sync(cmd);
             cmd_next++;
           end
 
           OP_LATCH: begin
             if (mode != IDLE && !reached) return 1;
-            if (mode == RUN && cmd.latch_includes(index)) latches.push_back(cmd);
+            // A LATCH whose block lies before the start of this task finds the channel idle, and
+            // one that may lie either side of the start may or may not give a record
+            if (mode == RUN && cmd.latch_includes(index) && must_block(cmd.ack_time) >= b) begin
+              if (first_block(cmd.push_time) < b) latch_optional[cmd.id] = 1'b1;
+              latches.push_back(cmd);
+            end
             cmd_next++;
           end
 
@@ -1344,6 +1469,7 @@ was still pending", cmd.id, index, shadow_version));
 
     function void finish();
       match_updates(1'b1);
+      match_sync(1'b1);
       foreach (latches[n])
       if (mode == RUN && block > must_block(
               latches[n].ack_time
@@ -1366,11 +1492,263 @@ was still pending", cmd.id, index, shadow_version));
       update_queue.delete();
     endfunction
 
-    // Replica, epochs and the code state at the next block, with this block's words
-    function void generate_replica(ppy_model_track_state s, output int unsigned next_frac,
-                                   output int unsigned next_chip, output int unsigned next_mask,
-                                   output int unsigned next_sec, output bit next_epoch,
-                                   output bit next_sec_epoch);
+    // Secondary code synchronization
+
+    // Blocks from the last prompt of a job to its result at the manager: the correlation at
+    // one pool word a clock, a block for the prompt to leave the correlator and two of margin
+    function longint unsigned sync_latency_blocks();
+      longint unsigned clocks = longint'((sync_len + 15) / 16) * (sync_len + 16) + 2 * 64;
+      return clocks / BLOCK_CLOCKS + 3;
+    endfunction
+
+    // Step 1: the restart shadow, under the next-code-epoch condition
+    function void start_sync(ppy_model_cmd cmd);
+      sync_cmd = cmd;
+      sync_slot = cmd.args[1][9:0];
+      sync_len = cmd.args[1][26:16];
+      sync_k = cmd.args[1][30:28];
+      sync_follow = st.active;
+      sync_follow.tcoh = cmd.args[5][7:0];
+      sync_follow.pll_bw = cmd.args[5][15:8];
+      sync_follow.fll_bw = cmd.args[5][23:16];
+      sync_follow.dll_bw = cmd.args[5][31:24];
+      sync_follow.tcoh_samples = cmd.args[5][7:0] * code_len * samples_per_chip;
+      sync_count = 0;
+      sync_wipe_waiting = 1'b0;
+      shadow = st.active;
+      shadow_kind = SHADOW_RESTART;
+      shadow_first = first_block(cmd.push_time);
+      shadow_must = must_block(cmd.ack_time);
+      st.shadow_pending = 1'b1;
+      sync_state = SYNC_RESTART;
+      store.note($sformatf(
+                 "ch %0d: SYNC id %0d, %0d bits from slot %0d, K %0d",
+                 index,
+                 cmd.id,
+                 sync_len,
+                 sync_slot,
+                 sync_k
+                 ));
+    endfunction
+
+    // Step 3: the wipe shadow, once the result is in and the shadow is free
+    function void arm_wipe(longint unsigned first);
+      shadow = st.active;
+      shadow.tcoh = sync_follow.tcoh;
+      shadow.pll_bw = sync_follow.pll_bw;
+      shadow.fll_bw = sync_follow.fll_bw;
+      shadow.dll_bw = sync_follow.dll_bw;
+      shadow.tcoh_samples = sync_follow.tcoh_samples;
+      shadow_kind = SHADOW_WIPE;
+      shadow_advance = sync_delay;
+      shadow_first = first;
+      shadow_must = sync_last_time / BLOCK + sync_latency_blocks();
+      if (shadow_must < first) shadow_must = first;
+      st.shadow_pending = 1'b1;
+      sync_state = SYNC_WIPE;
+      sync_wipe_waiting = 1'b0;
+    endfunction
+
+    // After a committed swap of block b
+    function void sync_after_swap(shadow_kind_e kind, int unsigned generation,
+                                  longint unsigned swap_time, longint unsigned b);
+      case (kind)
+        SHADOW_RESTART: begin
+          sync_state = SYNC_ACCUMULATE;
+          sync_generation = generation;
+          sync_restart_time = swap_time;
+          sync_count = 0;
+        end
+        SHADOW_WIPE: begin
+          sync_state = SYNC_NONE;
+          sync_wipe_time = swap_time;
+          sync_wiped_once = 1'b1;
+        end
+        default: if (sync_wipe_waiting) arm_wipe(b + 1);
+      endcase
+    endfunction
+
+    // Step 2: the prompt of every period from the restart on, taken from the model's own dumps
+    function void sync_prompt(bit [511:0] dump, longint unsigned b);
+      int prompt_i = int'(signed'(32'(field(dump, 256, 32))));
+      int scaled = prompt_i >>> 8;
+      int unsigned entry;
+      if (sync_state != SYNC_ACCUMULATE || sync_count >= sync_k * sync_len) return;
+      if (sync_count == 0 && field(dump, 16, 16) != sync_generation) return;
+      if (scaled > 32767) scaled = 32767;
+      if (scaled < -32768) scaled = -32768;
+      entry = sync_count % sync_len;
+      if (sync_count < sync_len) sync_sums[entry] = scaled;
+      else sync_sums[entry] += scaled;
+      if (sync_count == 0) sync_first_time = field(dump, 64, 48);
+      sync_count++;
+      if (sync_count == sync_k * sync_len) begin
+        sync_last_time = field(dump, 64, 48);
+        finish_job(b);
+      end
+    endfunction
+
+    // Correlation at every delay and the peak pick of the Secondary sync section
+    function void finish_job(longint unsigned b);
+      longint peak = 0;
+      longint second = 0;
+      bit [511:0] rec;
+      sync_delay = 0;
+      sync_polarity = 1'b0;
+      for (int delay = 0; delay < sync_len; delay++) begin
+        longint r = 0;
+        longint m;
+        for (int j = 0; j < sync_len; j++)
+        if (store.secondary_bit(sync_slot, (j + delay) % sync_len)) r -= sync_sums[j];
+        else r += sync_sums[j];
+        m = r < 0 ? -r : r;
+        if (m > peak) begin
+          second = peak;
+          peak = m;
+          sync_delay = delay;
+          sync_polarity = r < 0;
+        end else if (m > second) second = m;
+      end
+      rec = make_header(REC_SYNC, index, 0, sync_first_time, 0);
+      rec = put_field(rec, 128, 11, sync_delay);
+      rec = put_field(rec, 144, 1, sync_polarity);
+      rec = put_field(rec, 152, 8, task_number);
+      rec = put_field(rec, 192, 32, peak);
+      rec = put_field(rec, 256, 32, second);
+      sync_expected.push_back(rec);
+      sync_optional.push_back(1'b0);
+      sync_jobs++;
+      store.note($sformatf(
+                 "ch %0d: sync job ends at %0d, delay %0d polarity %0d peak %0d second %0d",
+                 index,
+                 sync_last_time,
+                 sync_delay,
+                 sync_polarity,
+                 peak,
+                 second
+                 ));
+      if (st.shadow_pending) sync_wipe_waiting = 1'b1;
+      else arm_wipe(b + 1);
+      match_sync(1'b0);
+    endfunction
+
+    // STOP or TRK cancels the job when the channel manager executes it. A job that ended well
+    // before that has its result, one that ended around it may have, and one that ends after
+    // it has none.
+    function void cancel_sync(ppy_model_cmd cmd);
+      if (sync_state == SYNC_NONE) return;
+      if (sync_count == sync_k * sync_len && sync_expected.size() > 0) begin
+        longint unsigned formed = sync_last_time + BLOCK * sync_latency_blocks();
+        if (sync_last_time > cmd.ack_time + TIME_SLACK + BLOCK) begin
+          void'(sync_expected.pop_back());
+          void'(sync_optional.pop_back());
+          sync_jobs--;
+        end else if (cmd.push_time <= formed) sync_optional[$] = 1'b1;
+      end
+      sync_state = SYNC_NONE;
+      sync_wipe_waiting = 1'b0;
+    endfunction
+
+    function bit check_sync_record(bit [511:0] expected, bit [511:0] seen);
+      string names[$] = '{
+          "type",
+          "channel",
+          "generation",
+          "sample time",
+          "flags",
+          "delay",
+          "polarity",
+          "task number",
+          "peak",
+          "second peak"
+      };
+      int lows[$] = '{0, 8, 16, 64, 112, 128, 144, 152, 192, 256};
+      int widths[$] = '{8, 8, 16, 48, 16, 11, 1, 8, 32, 32};
+      return store.compare(expected, seen, names, lows, widths);
+    endfunction
+
+    // SYNC records leave the sync unit in job order, with no order against channel records
+    function void match_sync(bit final_mode);
+      while (sync_queue.size() > 0 && sync_expected.size() > 0) begin
+        if (sync_optional[0] && field(
+                sync_queue[0], 64, 48
+            ) != field(
+                sync_expected[0], 64, 48
+            )) begin
+          void'(sync_expected.pop_front());
+          void'(sync_optional.pop_front());
+          continue;
+        end
+        void'(check_sync_record(sync_expected[0], sync_queue[0]));
+        syncs_checked++;
+        void'(sync_expected.pop_front());
+        void'(sync_optional.pop_front());
+        void'(sync_queue.pop_front());
+      end
+      if (!final_mode) return;
+      foreach (sync_expected[n])
+      if (!sync_optional[n])
+        store.lose($sformatf("SYNC ch %0d t %0d", index, field(sync_expected[n], 64, 48)));
+      foreach (sync_queue[n])
+      store.fail($sformatf("%s: no sync job of the model ended with it", record_name(sync_queue[n])
+                 ));
+      sync_expected.delete();
+      sync_optional.delete();
+      sync_queue.delete();
+    endfunction
+
+    // A sync-related rejection must match what the channel was doing when it was checked
+    function void check_sync_rejection(ppy_model_cmd cmd);
+      bit near_restart = sync_state == SYNC_ACCUMULATE &&
+          sync_restart_time + 2 * BLOCK + TIME_SLACK >= cmd.push_time;
+      bit near_wipe = sync_wiped_once && sync_wipe_time + 2 * BLOCK + TIME_SLACK >= cmd.push_time;
+      bit syncing = sync_state != SYNC_NONE || near_wipe;
+      bit plausible = 1'b1;
+      case (cmd.opcode)
+        OP_RECFG:
+        case (cmd.status)
+          ACK_BUSY:
+          plausible = sync_state inside {SYNC_RESTART, SYNC_WIPE} || near_restart || near_wipe;
+          ACK_SYNC_TCOH: plausible = syncing;
+          ACK_NOT_WIPED: plausible = !st.sec_wipe || near_wipe;
+          default: ;
+        endcase
+        OP_SYNC:
+        case (cmd.status)
+          ACK_BUSY: plausible = st.shadow_pending || cmd.args[1][26:16] > 128;
+          ACK_BAD_STATE: plausible = syncing || mode != RUN;
+          ACK_SYNC_TCOH: plausible = st.active.tcoh != 1 || st.shadow_pending;
+          default: ;
+        endcase
+        default: ;
+      endcase
+      if (!plausible)
+        store.fail($sformatf(
+                   "%s id %0d ch %0d: status %s while the channel %s",
+                   cmd.opcode == OP_SYNC ? "SYNC" : "RECFG",
+                   cmd.id,
+                   index,
+                   status_text(
+                       cmd.status
+                   ),
+                   sync_state == SYNC_NONE ? (st.sec_wipe ? "tracks with its code wiped" :
+                             "tracks") : $sformatf(
+                       "syncs (%s)", sync_state.name()
+                   )
+                   ));
+    endfunction
+
+    // Replica, epochs and the code state at the next block, with this block's words. A swap of
+    // the secondary settings at epoch change_at restarts the secondary index there.
+    function void generate_replica(
+        ppy_model_track_state s, output int unsigned next_frac, output int unsigned next_chip,
+        output int unsigned next_mask, output int unsigned next_sec, output bit next_epoch,
+        output bit next_sec_epoch, input int change_at = -1, bit new_wipe = 1'b0,
+        bit new_polarity = 1'b0, int unsigned new_slot = 0, int unsigned new_len = 0);
+      bit sec_wipe = s.sec_wipe;
+      bit sec_polarity = s.sec_polarity;
+      int unsigned sec_slot = s.sec_slot;
+      int unsigned sec_len = s.sec_len;
       int unsigned frac = s.code_frac;
       int unsigned chip = s.chip;
       int unsigned mask_index = s.mask_index;
@@ -1406,6 +1784,14 @@ was still pending", cmd.id, index, shadow_version));
             end
           end
         end
+        if (j == change_at) begin
+          sec_wipe = new_wipe;
+          sec_polarity = new_polarity;
+          sec_slot = new_slot;
+          sec_len = new_len;
+          sec_index = 0;
+          sec_epoch = 1'b0;
+        end
         if (j == BLOCK) begin
           next_frac = frac;
           next_chip = chip;
@@ -1417,6 +1803,7 @@ was still pending", cmd.id, index, shadow_version));
         if (j < BLOCK) begin
           epoch_flag[j] = epoch;
           sec_epoch_flag[j] = sec_epoch && sec_wipe;
+          epoch_sec_index[j] = sec_index;
         end
 
         bit_index = word_base + chip;
@@ -1442,7 +1829,7 @@ was still pending", cmd.id, index, shadow_version));
       flags[FLAG_FIRST_OF_GEN] = s.first_of_gen;
       flags[FLAG_TRUNCATED] = truncated;
       flags[FLAG_GAP] = s.gap_pending;
-      flags[FLAG_WIPED] = sec_wipe;
+      flags[FLAG_WIPED] = s.sec_wipe;
       flags[FLAG_FIRST_OF_TASK] = s.first_of_task;
       flags[FLAG_LOOP_SKIPPED] = truncated;
       rec = make_header(REC_DUMP, index, s.generation, epoch_time, flags);
@@ -1525,7 +1912,7 @@ was still pending", cmd.id, index, shadow_version));
       expected = put_field(expected, 288, 32, s.code_word);
       latches_checked++;
       if (!store.compare(expected, seen, names, lows, widths)) return;
-      if (sec_wipe && field(seen, 240, 11) != s.sec_index)
+      if (s.sec_wipe && field(seen, 240, 11) != s.sec_index)
         store.fail($sformatf(
                    "%s: secondary index expected %0d seen %0d",
                    record_name(
@@ -1550,21 +1937,10 @@ was still pending", cmd.id, index, shadow_version));
                    gen_seen,
                    count_seen
                    ));
-      if (cmd.latch_time_known && cmd.latch_time != BLOCK * block)
-        store.fail($sformatf(
-                   "%s: LATCH id %0d latched channels at %0d and %0d",
-                   record_name(
-                       seen
-                   ),
-                   cmd.id,
-                   cmd.latch_time,
-                   BLOCK * block
-                   ));
-      cmd.latch_time_known = 1'b1;
-      cmd.latch_time = BLOCK * block;
     endfunction
 
-    function void check_swap(bit [511:0] seen, int unsigned new_gen, longint unsigned epoch_time);
+    function void check_swap(bit [511:0] seen, int unsigned new_gen, longint unsigned epoch_time,
+                             bit at_sec);
       bit [511:0] expected = make_header(REC_SWAP, index, new_gen, epoch_time, 0);
       string names[$] = '{
           "type",
@@ -1577,7 +1953,7 @@ was still pending", cmd.id, index, shadow_version));
       int lows[$] = '{0, 8, 16, 64, 128, 132};
       int widths[$] = '{8, 8, 16, 48, 4, 1};
       expected = put_field(expected, 128, 4, shadow_version);
-      expected = put_field(expected, 132, 1, shadow_at_sec);
+      expected = put_field(expected, 132, 1, at_sec);
       swaps_checked++;
       void'(store.compare(expected, seen, names, lows, widths));
     endfunction
@@ -1599,7 +1975,7 @@ was still pending", cmd.id, index, shadow_version));
       due_update_t next_due[$];
       ppy_model_cmd latch_cmd = null;
       ppy_model_track_state latch_view = null;
-      bit latch_consumed = 1'b0;
+      int latch_absent = 0;
       int unsigned latch_gen_post;
       int unsigned latch_count_post;
       int unsigned next_frac, next_chip, next_mask, next_sec;
@@ -1621,43 +1997,45 @@ was still pending", cmd.id, index, shadow_version));
       end
 
       // latch on the first sample of this block
-      if (latches.size() > 0) begin
-        ppy_model_cmd cmd = latches[0];
-        if (latch_queue.size() == 0) begin
-          if (!final_mode && !store.lost_before(b)) return 1'b0;
-          if (b >= must_block(cmd.ack_time)) begin
-            if (store.required(b))
-              store.lose($sformatf("LATCH ch %0d of LATCH id %0d", index, cmd.id));
-            latch_consumed = 1'b1;
-          end
-        end else begin
-          longint unsigned t = field(latch_queue[0], 64, 48);
-          if (t == block_start) begin
-            latch_cmd = cmd;
-            latch_consumed = 1'b1;
-          end else if (t < block_start || t % BLOCK != 0) begin
-            store.fail($sformatf(
-                       "%s: LATCH id %0d expected on a block start from %0d",
-                       record_name(
-                           latch_queue[0]
-                       ),
-                       cmd.id,
-                       BLOCK * first_block(
-                           cmd.push_time
-                       )
-                       ));
-            void'(latch_queue.pop_front());
-            latch_consumed = 1'b1;
-          end else if (b >= must_block(cmd.ack_time)) begin
-            store.fail($sformatf(
-                       "%s: LATCH id %0d should have latched at %0d",
-                       record_name(
-                           latch_queue[0]
-                       ),
-                       cmd.id,
-                       block_start
-                       ));
-            latch_consumed = 1'b1;
+      //
+      // A LATCH accepted while an earlier one still waits for its block adds nothing, so one
+      // record at a block can stand for several commands. A command's record may therefore lie
+      // at any block of its window, and covered commands stay open until their window closes.
+      begin
+        ppy_model_cmd open_cmds[$];
+        foreach (latches_covered[n])
+        if (b >= first_block(
+                latches_covered[n].push_time
+            ) && b <= must_block(
+                latches_covered[n].ack_time
+            ))
+          open_cmds.push_back(latches_covered[n]);
+        foreach (latches[n])
+        if (b >= first_block(latches[n].push_time)) open_cmds.push_back(latches[n]);
+        if (open_cmds.size() > 0) begin
+          if (latch_queue.size() == 0) begin
+            if (!final_mode && !store.lost_before(b)) return 1'b0;
+            latch_absent = 1;
+          end else begin
+            longint unsigned t = field(latch_queue[0], 64, 48);
+            if (t == block_start) begin
+              latch_cmd = open_cmds[0];
+            end else if (t < block_start || t % BLOCK != 0) begin
+              store.fail($sformatf(
+                         "%s: LATCH id %0d expected on a block start from %0d",
+                         record_name(
+                             latch_queue[0]
+                         ),
+                         open_cmds[0].id,
+                         BLOCK * first_block(
+                             open_cmds[0].push_time
+                         )
+                         ));
+              void'(latch_queue.pop_front());
+              latch_absent = 2;
+            end else begin
+              latch_absent = 2;
+            end
           end
         end
       end
@@ -1665,21 +2043,29 @@ was still pending", cmd.id, index, shadow_version));
       generate_replica(s, next_frac, next_chip, next_mask, next_sec, next_epoch, next_sec_epoch);
 
       // swap on the first qualifying epoch of the block
-      if (s.shadow_pending && b >= first_block(shadow_cmd.push_time)) begin
+      if (s.shadow_pending && b >= shadow_first) begin
         int first_qualifying = -1;
-        for (int j = 0; j < BLOCK; j++)
-        if (shadow_at_sec ? sec_epoch_flag[j] : epoch_flag[j]) begin
-          first_qualifying = j;
-          break;
+        for (int j = 0; j < BLOCK; j++) begin
+          bit qualifies;
+          case (shadow_kind)
+            SHADOW_WIPE:
+            qualifies = epoch_flag[j] && (epoch_sec_index[j] + shadow_advance) % sync_len == 0;
+            SHADOW_RESTART: qualifies = epoch_flag[j];
+            default: qualifies = shadow_at_sec ? sec_epoch_flag[j] : epoch_flag[j];
+          endcase
+          if (qualifies) begin
+            first_qualifying = j;
+            break;
+          end
         end
         if (first_qualifying >= 0) begin
           if (swap_queue.size() == 0) begin
             if (!final_mode) return 1'b0;
-            if (b >= must_block(shadow_cmd.ack_time) && store.required(b))
+            if (b >= shadow_must && store.required(b))
               store.fail($sformatf(
-                         "ch %0d: no SWAP for shadow version %0d at epoch %0d",
+                         "ch %0d: no SWAP for the %s shadow at epoch %0d",
                          index,
-                         shadow_version,
+                         shadow_kind.name(),
                          block_start + first_qualifying
                          ));
           end else begin
@@ -1693,19 +2079,27 @@ was still pending", cmd.id, index, shadow_version));
                   "%s: not a qualifying epoch at or after block %0d", record_name(swap_queue[0]), b
                   ));
               void'(swap_queue.pop_front());
-            end else if (b >= must_block(shadow_cmd.ack_time)) begin
+            end else if (b >= shadow_must) begin
               deferred.push_back($sformatf(
-                                 "%s: shadow version %0d should have applied at %0d",
+                                 "%s: the %s shadow should have applied at %0d",
                                  record_name(
                                      swap_queue[0]
                                  ),
-                                 shadow_version,
+                                 shadow_kind.name(),
                                  block_start + first_qualifying
                                  ));
             end
           end
         end
       end
+
+      // the restart and the wipe move the secondary index from their epoch on
+      if (swap_at >= 0 && shadow_kind == SHADOW_RESTART)
+        generate_replica(s, next_frac, next_chip, next_mask, next_sec, next_epoch, next_sec_epoch,
+                         swap_at, 1'b0, 1'b0, sync_slot, sync_len);
+      else if (swap_at >= 0 && shadow_kind == SHADOW_WIPE)
+        generate_replica(s, next_frac, next_chip, next_mask, next_sec, next_epoch, next_sec_epoch,
+                         swap_at, 1'b1, sync_polarity, sync_slot, sync_len);
 
       if (store.gap_block(b)) s.gap_pending = 1'b1;
       carrier_word = s.carrier_word;
@@ -1767,6 +2161,12 @@ was still pending", cmd.id, index, shadow_version));
               s.generation = (s.generation + 1) & GEN_MASK;
               s.active = shadow;
               s.shadow_pending = 1'b0;
+              if (shadow_kind != SHADOW_RECFG) begin
+                s.sec_wipe = shadow_kind == SHADOW_WIPE;
+                s.sec_polarity = shadow_kind == SHADOW_WIPE ? sync_polarity : 1'b0;
+                s.sec_slot = sync_slot;
+                s.sec_len = sync_len;
+              end
               s.first_of_gen = 1'b1;
               s.period_count = 0;
               d1 = s.active.d1;
@@ -1852,7 +2252,9 @@ was still pending", cmd.id, index, shadow_version));
       end
 
       foreach (deferred[n]) store.fail(deferred[n]);
-      if (swap_consumed) check_swap(swap_queue[0], swap_gen, swap_time);
+      if (swap_consumed)
+        check_swap(swap_queue[0], swap_gen, swap_time,
+                   shadow_kind == SHADOW_WIPE || (shadow_kind == SHADOW_RECFG && shadow_at_sec));
       if (latch_cmd != null)
         check_latch(latch_queue[0], latch_view, latch_view.generation, latch_view.period_count,
                     latch_gen_post, latch_count_post, latch_cmd);
@@ -1873,8 +2275,11 @@ was still pending", cmd.id, index, shadow_version));
       // commit
       for (int n = 0; n < taken; n++) void'(dump_queue.pop_front());
       if (swap_consumed) void'(swap_queue.pop_front());
-      if (latch_cmd != null) void'(latch_queue.pop_front());
-      if (latch_consumed) void'(latches.pop_front());
+      if (latch_cmd != null) begin
+        void'(latch_queue.pop_front());
+        latch_records++;
+      end
+      commit_latches(b, latch_cmd, latch_absent);
       updates_due = next_due;
 
       s.phase = st.phase + BLOCK * {{32{carrier_word[31]}}, carrier_word};
@@ -1889,10 +2294,49 @@ was still pending", cmd.id, index, shadow_version));
       for (int n = 0; n < HISTORY; n++) s.history[n] = replica[BLOCK+n];
       st = s;
       loop_st = ls;
+      if (swap_consumed) sync_after_swap(shadow_kind, swap_gen, swap_time, b);
+      foreach (expected_dumps[n]) sync_prompt(expected_dumps[n], b);
       block++;
       blocks_run++;
       match_updates(1'b0);
       return 1'b1;
+    endfunction
+
+    // Latch commands after block b. The claimant of a record at b is done, every other open
+    // command may have been merged into it or may own a later record until its window closes,
+    // and an unclaimed command whose window ends at b without a record is missing.
+    function void commit_latches(longint unsigned b, ppy_model_cmd claimant, int absent);
+      ppy_model_cmd waiting[$];
+      ppy_model_cmd covered[$];
+      foreach (latches_covered[n])
+      if (latches_covered[n] != claimant && b < must_block(latches_covered[n].ack_time))
+        covered.push_back(latches_covered[n]);
+      foreach (latches[n]) begin
+        ppy_model_cmd cmd = latches[n];
+        if (cmd == claimant) continue;
+        if (b < first_block(cmd.push_time)) waiting.push_back(cmd);
+        else if (claimant != null) begin
+          if (b < must_block(cmd.ack_time)) covered.push_back(cmd);
+        end else if (absent != 0 && b >= must_block(cmd.ack_time)) begin
+          if (latch_optional.exists(cmd.id)) latch_optional.delete(cmd.id);
+          else if (absent == 2)
+            store.fail($sformatf(
+                       "%s: LATCH id %0d should have latched ch %0d at %0d",
+                       record_name(
+                           latch_queue[0]
+                       ),
+                       cmd.id,
+                       index,
+                       BLOCK * b
+                       ));
+          else if (store.required(b)) begin
+            store.lose($sformatf("LATCH ch %0d of LATCH id %0d", index, cmd.id));
+            latch_records_lost++;
+          end
+        end else waiting.push_back(cmd);
+      end
+      latches = waiting;
+      latches_covered = covered;
     endfunction
 
     function bit check_update(bit [511:0] expected, bit [511:0] seen);
@@ -1954,6 +2398,10 @@ was still pending", cmd.id, index, shadow_version));
     int unsigned cmd_spc[];
     bit cmd_recfg_since_trk[];
     ppy_model_cmd cmd_last[];
+    ppy_model_cmd cmd_sync[];
+    ppy_model_cmd cmd_long_sync[];
+    int unsigned cmd_tcoh[];
+    int unsigned cmd_tcoh_before[];
 
     // sequence numbers and counts
     longint unsigned next_seq;
@@ -1976,6 +2424,10 @@ was still pending", cmd.id, index, shadow_version));
       cmd_spc = new[num_channels];
       cmd_recfg_since_trk = new[num_channels];
       cmd_last = new[num_channels];
+      cmd_sync = new[num_channels];
+      cmd_long_sync = new[num_channels];
+      cmd_tcoh = new[num_channels];
+      cmd_tcoh_before = new[num_channels];
       reset_state();
     endfunction
 
@@ -2016,6 +2468,10 @@ was still pending", cmd.id, index, shadow_version));
         cmd_spc[c] = 0;
         cmd_recfg_since_trk[c] = 1'b0;
         cmd_last[c] = null;
+        cmd_sync[c] = null;
+        cmd_long_sync[c] = null;
+        cmd_tcoh[c] = 0;
+        cmd_tcoh_before[c] = 0;
       end
     endfunction
 
@@ -2138,7 +2594,7 @@ was still pending", cmd.id, index, shadow_version));
       commands[cmd_id] = cmd;
 
       case (cmd.opcode)
-        OP_TRK, OP_RECFG, OP_STOP:
+        OP_TRK, OP_RECFG, OP_STOP, OP_SYNC:
         if (cmd.channel() < num_channels) channels[cmd.channel()].cmds.push_back(cmd);
         OP_LATCH: foreach (channels[c]) channels[c].cmds.push_back(cmd);
         default: ;
@@ -2210,10 +2666,60 @@ was still pending", cmd.id, index, shadow_version));
           else if (tcoh == 0 || tcoh_samples > MAX_TCOH_SAMPLES) allowed.push_back(ACK_BAD_TCOH);
           else if (bandwidth_too_high(cmd.args[5], tcoh_samples))
             allowed.push_back(ACK_BAD_BANDWIDTH);
-          else if (cmd.args[0][8]) allowed.push_back(ACK_NOT_WIPED);
+          else if (cmd_sync[ch] != null) begin
+            // Whether the channel still syncs or has its code wiped depends on timing, which
+            // the channel model checks
+            if (tcoh != 1) allowed.push_back(ACK_SYNC_TCOH);
+            if (cmd.args[0][8]) allowed.push_back(ACK_NOT_WIPED);
+            allowed.push_back(ACK_BUSY);
+            allowed.push_back(ACK_OK);
+            if (cmd_recfg_since_trk[ch]) allowed.push_back(ACK_OK_REPLACED);
+          end else if (cmd.args[0][8]) allowed.push_back(ACK_NOT_WIPED);
           else begin
             allowed.push_back(ACK_OK);
             if (cmd_recfg_since_trk[ch]) allowed.push_back(ACK_OK_REPLACED);
+          end
+        end
+
+        OP_SYNC: begin
+          longint unsigned sec_slot = cmd.args[1][9:0];
+          longint unsigned sec_len = cmd.args[1][26:16];
+          longint unsigned k = cmd.args[1][30:28];
+          longint unsigned tcoh = cmd.args[5][7:0];
+          longint unsigned tcoh_samples = ch < num_channels ? tcoh * cmd_len[ch] * cmd_spc[ch] : 0;
+          bit other_busy = 1'b0;
+          bit other_certain = 1'b0;
+          if (ch < num_channels)
+            foreach (cmd_long_sync[c]) begin
+              ppy_model_cmd other = cmd_long_sync[c];
+              longint unsigned period;
+              if (c == ch || other == null) continue;
+              period = longint'(cmd_len[c]) * cmd_spc[c];
+              other_busy = 1'b1;
+              if (cmd.push_time < other.ack_time + longint'(other.args[1][30:28]) *
+                  other.args[1][26:16] * period)
+                other_certain = 1'b1;
+            end
+          if (ch >= num_channels) allowed.push_back(ACK_BAD_CHANNEL);
+          else if (!cmd_running[ch]) allowed.push_back(ACK_BAD_STATE);
+          else begin
+            if (cmd_sync[ch] != null) allowed.push_back(ACK_BAD_STATE);
+            if (cmd_tcoh[ch] != 1 || cmd_tcoh_before[ch] != 1) allowed.push_back(ACK_SYNC_TCOH);
+            if (cmd_tcoh[ch] == 1 || cmd_tcoh_before[ch] == 1) begin
+              if (sec_len < 2 || sec_len > MAX_SEC_LEN ||
+                  sec_slot * SECONDARY_SLOT_BITS + sec_len > SECONDARY_WORDS * 64)
+                allowed.push_back(ACK_BAD_CODE);
+              else if (k < 1 || k > 7) allowed.push_back(ACK_BAD_CODE);
+              else if (tcoh == 0 || tcoh_samples > MAX_TCOH_SAMPLES)
+                allowed.push_back(ACK_BAD_TCOH);
+              else if (bandwidth_too_high(cmd.args[5], tcoh_samples))
+                allowed.push_back(ACK_BAD_BANDWIDTH);
+              else begin
+                if ((sec_len > 128 && other_busy) || cmd_recfg_since_trk[ch])
+                  allowed.push_back(ACK_BUSY);
+                if (!(sec_len > 128 && other_certain)) allowed.push_back(ACK_OK);
+              end
+            end
           end
         end
 
@@ -2224,8 +2730,42 @@ was still pending", cmd.id, index, shadow_version));
         end
 
         OP_LATCH: allowed.push_back(ACK_OK);
-        OP_ACQ, OP_ABORT, OP_SYNC: allowed.push_back(ACK_UNSUPPORTED);
-        default: allowed.push_back(ACK_BAD_OPCODE);
+        // The checks that an ACQ's fields decide; the outcome of an accepted one belongs to
+        // the search scoreboard
+        OP_ACQ: begin
+          longint unsigned samples_per_chip = cmd.desc_cfg[5:0];
+          longint unsigned spc_code = cmd.args[0][29:28];
+          longint unsigned fold_code = cmd.args[0][31:30];
+          longint unsigned spc = 64'd1 << spc_code;
+          longint unsigned fold = 64'd1 << fold_code;
+          longint unsigned len = cmd.args[1][13:0];
+          longint unsigned nnc = cmd.args[1][23:16];
+          longint unsigned tcoh = cmd.args[1][31:24];
+          longint unsigned bin_count = cmd.args[4][7:0];
+          longint unsigned window_start = cmd.args[5][13:0];
+          longint unsigned window_len = cmd.args[5][29:16];
+          longint unsigned slot = cmd.args[0][27:20];
+          bit window = cmd.args[4][10];
+          if (samples_per_chip == 0 || spc_code == 3 || samples_per_chip % spc != 0)
+            allowed.push_back(spc_code == 3 ? ACK_BAD_SEARCH : ACK_BAD_DESCRIPTOR);
+          else if (len == 0 || slot * PRIMARY_SLOT_CHIPS + len > PRIMARY_BITS)
+            allowed.push_back(ACK_BAD_CODE);
+          else if (fold_code == 3 || len % fold != 0 || bin_count == 0 || nnc == 0 ||
+                   (cmd.args[4][8] && spc != 4) ||
+                   (window && (window_start >= len || window_len == 0 || window_len > len / fold)))
+            allowed.push_back(ACK_BAD_SEARCH);
+          else if (tcoh == 0 || tcoh * len * spc < num_lanes + 64) allowed.push_back(ACK_BAD_TCOH);
+          else if (tcoh * len * spc * nnc > MAX_SNAP_SAMPLES) allowed.push_back(ACK_BAD_SEARCH);
+          else begin
+            allowed.push_back(ACK_OK);
+            allowed.push_back(ACK_BUSY);
+            allowed.push_back(ACK_BAD_STATE);
+            allowed.push_back(ACK_CAPTURE_ERROR);
+            allowed.push_back(ACK_ABORTED);
+          end
+        end
+        OP_ABORT: allowed.push_back(ACK_OK);
+        default:  allowed.push_back(ACK_BAD_OPCODE);
       endcase
     endfunction
 
@@ -2280,7 +2820,7 @@ was still pending", cmd.id, index, shadow_version));
                    ));
 
       // channel field
-      is_channel_cmd = cmd.opcode inside {OP_TRK, OP_RECFG, OP_STOP};
+      is_channel_cmd = cmd.opcode inside {OP_TRK, OP_RECFG, OP_STOP, OP_SYNC};
       if (is_channel_cmd && channel != cmd.channel())
         store.fail($sformatf(
                    "%s: channel %0d, command names %0d", record_name(rec), channel, cmd.channel()));
@@ -2327,7 +2867,17 @@ same channel", record_name(rec), id, last.id));
                    ));
       end
 
-      // start block of an accepted TRK
+      // start block of an accepted TRK, 0 in every other acknowledgment
+      if (!(cmd.opcode == OP_TRK && cmd.accepted()) && cmd.start_block != 0)
+        store.fail($sformatf(
+                   "%s: start block field %0d, 0 expected for opcode 0x%02x status 0x%02x",
+                   record_name(
+                       rec
+                   ),
+                   cmd.start_block,
+                   cmd.opcode,
+                   status
+                   ));
       if (cmd.opcode == OP_TRK && cmd.accepted() && cmd.start_block < first_block(cmd.push_time))
         store.fail($sformatf(
                    "%s: TRK start block %0d began processing before the push at %0d",
@@ -2347,10 +2897,28 @@ same channel", record_name(rec), id, last.id));
             cmd_len[ch] = cmd.args[1][13:0];
             cmd_spc[ch] = cmd.desc_cfg[5:0];
             cmd_recfg_since_trk[ch] = 1'b0;
+            cmd_sync[ch] = null;
+            cmd_long_sync[ch] = null;
+            cmd_tcoh[ch] = cmd.args[5][7:0];
+            cmd_tcoh_before[ch] = cmd.args[5][7:0];
           end
-          OP_STOP:  cmd_running[ch] = 1'b0;
-          OP_RECFG: cmd_recfg_since_trk[ch] = 1'b1;
-          default:  ;
+          OP_STOP: begin
+            cmd_running[ch] = 1'b0;
+            cmd_sync[ch] = null;
+            cmd_long_sync[ch] = null;
+          end
+          OP_RECFG: begin
+            cmd_recfg_since_trk[ch] = 1'b1;
+            cmd_tcoh_before[ch] = cmd_tcoh[ch];
+            cmd_tcoh[ch] = cmd.args[5][7:0];
+          end
+          OP_SYNC: begin
+            cmd_sync[ch] = cmd;
+            if (cmd.args[1][26:16] > 128) cmd_long_sync[ch] = cmd;
+            cmd_tcoh_before[ch] = cmd_tcoh[ch];
+            cmd_tcoh[ch] = cmd.args[5][7:0];
+          end
+          default: ;
         endcase
       end
 
@@ -2379,7 +2947,7 @@ same channel", record_name(rec), id, last.id));
 
       case (rtype)
         REC_ACK: check_ack(record);
-        REC_DUMP, REC_UPDATE, REC_SWAP, REC_LATCH: begin
+        REC_DUMP, REC_UPDATE, REC_SWAP, REC_LATCH, REC_SYNC: begin
           if (channel >= num_channels)
             store.fail($sformatf("%s: channel out of range", record_name(record)));
           else begin
@@ -2439,6 +3007,13 @@ skipped before it", record_name(record), count, skipped_sequence));
       return store.errors;
     endfunction
 
+    // LATCH records the model matched and those it expected but never read
+    function int unsigned latch_records_expected();
+      int unsigned count = 0;
+      foreach (channels[c]) count += channels[c].latch_records + channels[c].latch_records_lost;
+      return count;
+    endfunction
+
     // Records the model expected and never saw, and drops reported by OVERFLOW records
     function int unsigned records_missing();
       return store.missing;
@@ -2457,6 +3032,8 @@ skipped before it", record_name(record), count, skipped_sequence));
       int unsigned blocks = 0;
       int unsigned tasks = 0;
       int unsigned lost = 0;
+      int unsigned jobs = 0;
+      int unsigned syncs = 0;
       foreach (channels[c]) begin
         dumps += channels[c].dumps_checked;
         unchecked += channels[c].dumps_unchecked + channels[c].updates_unchecked;
@@ -2466,6 +3043,8 @@ skipped before it", record_name(record), count, skipped_sequence));
         blocks += channels[c].blocks_run;
         tasks += channels[c].tasks_started;
         lost += channels[c].tasks_lost;
+        jobs += channels[c].sync_jobs;
+        syncs += channels[c].syncs_checked;
       end
       $display("ppy_model: totals since construction, %0d core resets", core_resets);
       $display("ppy_model: %0d records in sequence, %0d ACKs checked against %0d commands",
@@ -2474,6 +3053,8 @@ skipped before it", record_name(record), count, skipped_sequence));
                latches, updates);
       $display("ppy_model: %0d channel blocks simulated over %0d samples, %0d tasks", blocks,
                store.num_samples, tasks);
+      if (jobs != 0 || syncs != 0)
+        $display("ppy_model: %0d sync jobs ended, %0d SYNC records bit-exact", jobs, syncs);
       if (lost != 0 || unchecked != 0)
           $display("ppy_model: %0d tasks left unchecked after words became unknown, %0d records \
 skipped", lost, unchecked);

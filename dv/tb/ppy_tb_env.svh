@@ -48,9 +48,18 @@ class ppy_tb_env;
   bit                    [511:0] dumps[int]               [$];
   bit                    [511:0] swaps[int]               [$];
   bit                    [511:0] latches              [$];
+  bit                    [511:0] syncs[int]               [$];
   int unsigned                   type_count[int];
 
   bit                            show_records;
+
+  // Task settings of each channel for the lock check
+  ppy_tb_signal                  lock_signal[int];
+  int                            lock_spc[int];
+  int                            lock_early[int];
+  int                            lock_very_early[int];
+  int                            lock_tcoh[int];
+  int                            descriptor_spc[int];
 
   // Watchdog
   longint unsigned               cycle;
@@ -106,6 +115,7 @@ class ppy_tb_env;
     dumps.delete();
     swaps.delete();
     latches.delete();
+    syncs.delete();
     type_count.delete();
   endfunction
 
@@ -277,6 +287,7 @@ class ppy_tb_env;
                                 real chip_rate_hz, real if_hz, real rf_hz,
                                 real subcarrier_hz = 0.0);
     real ratio = rf_hz > 0.0 ? chip_rate_hz / rf_hz * TwoTo32 : 0.0;
+    descriptor_spc[index] = samples_per_chip;
     write_reg(16'(desc_addr(index, 0)), {
               19'd0, pilot, 2'd0, 2'(modulation), 2'd0, 6'(samples_per_chip)});
     write_reg(16'(desc_addr(index, 1)), hz_to_word(chip_rate_hz));
@@ -294,6 +305,18 @@ class ppy_tb_env;
   task automatic load_code(int slot, const ref bit code[]);
     int words = (code.size() + 63) / 64;
     write_reg(RegCodeAddr, 32'(slot * 32));
+    for (int w = 0; w < words; w++) begin
+      bit [63:0] word = '0;
+      for (int b = 0; b < 64; b++) if (64 * w + b < code.size()) word[b] = code[64*w+b];
+      write_reg(RegCodeDataLo, word[31:0]);
+      write_reg(RegCodeDataHi, word[63:32]);
+    end
+  endtask
+
+  // Secondary bit j of slot s is bit j mod 64 of secondary word 2 s + j / 64
+  task automatic load_secondary(int slot, const ref bit code[]);
+    int words = (code.size() + 63) / 64;
+    write_reg(RegCodeAddr, 32'(1 << 16) | 32'(2 * slot));
     for (int w = 0; w < words; w++) begin
       bit [63:0] word = '0;
       for (int b = 0; b < 64; b++) if (64 * w + b < code.size()) word[b] = code[64*w+b];
@@ -402,6 +425,7 @@ class ppy_tb_env;
     args[3] = hz_to_word(doppler);
     args[4] = reference_time[31:0];
     args[5] = {8'(dll_bw), 8'(fll_bw), 8'(pll_bw), 8'(tcoh)};
+    note_task(channel, descriptor, signal, d1, d2, tcoh);
   endfunction
 
   task automatic track(int channel, int descriptor, ppy_tb_signal signal, int slot, int d1, int d2,
@@ -484,6 +508,7 @@ class ppy_tb_env;
       REC_DUMP:  dumps[record_channel(record)].push_back(record);
       REC_SWAP:  swaps[record_channel(record)].push_back(record);
       REC_LATCH: latches.push_back(record);
+      REC_SYNC:  syncs[record_channel(record)].push_back(record);
       REC_OVERFLOW: begin
         overflow_total += record_beat(record, 2);
       end
@@ -572,45 +597,194 @@ class ppy_tb_env;
              fe.samples_accepted, fe.blocks_pushed, memory.burst_count, memory.max_outstanding);
   endfunction
 
-  // Lock check from the model-independent side: the prompt holds the peak
-  function void check_lock(int channel, int last_count, string what, real margin = 0.8);
-    int n;
-    if (!dumps.exists(channel) || dumps[channel].size() < last_count) begin
-      $error("%s: channel %0d has %0d dumps, expected at least %0d", what, channel, dumps.exists(
-             channel) ? dumps[channel].size() : 0, last_count);
+  // Lock check
+
+  // Settings of a channel's task that the lock check needs
+  function void note_task(int channel, int descriptor, ppy_tb_signal signal, int d1, int d2,
+                          int tcoh);
+    lock_signal[channel] = signal;
+    lock_spc[channel] = descriptor_spc[descriptor];
+    note_settings(channel, d1, d2, tcoh);
+  endfunction
+
+  function void note_settings(int channel, int d1, int d2, int tcoh);
+    lock_early[channel] = d1;
+    lock_very_early[channel] = d2;
+    lock_tcoh[channel] = tcoh;
+  endfunction
+
+  // Magnitude of the code autocorrelation at an offset in chips, for a random code. Chips of
+  // other indices are uncorrelated, so only the overlap of one chip pulse with itself counts.
+  function real code_correlation(real offset, int modulation);
+    localparam int Steps = 1200;
+    real total[2] = '{0.0, 0.0};
+    real tau = offset < 0.0 ? -offset : offset;
+    int shift = int'(tau * Steps);
+    if (shift >= Steps) return 0.0;
+    for (int k = 0; k + shift < Steps; k++) begin
+      // BOC(1,1) and BOC(6,1) pulses
+      bit a_boc1 = (2 * k) / Steps == 1;
+      bit b_boc1 = (2 * (k + shift)) / Steps == 1;
+      bit a_boc6 = ((12 * k) / Steps) % 2 == 1;
+      bit b_boc6 = ((12 * (k + shift)) / Steps) % 2 == 1;
+      total[0] += (a_boc1 == b_boc1) ? 1.0 : -1.0;
+      total[1] += (a_boc6 == b_boc6) ? 1.0 : -1.0;
+    end
+    case (modulation)
+      MOD_BOC11: return total[0] / Steps;
+      MOD_TMBOC: return (29.0 * total[0] + 4.0 * total[1]) / (33.0 * Steps);
+      default:   return real'(Steps - shift) / Steps;
+    endcase
+  endfunction
+
+  // Mean of the squared sample level after the front end's quantizer, by numerical integration
+  function real level_power();
+    real sigma2 = fe.noise_sigma * fe.noise_sigma;
+    real sigma;
+    real step;
+    real total = 0.0;
+    foreach (fe.signals[n]) sigma2 += 0.5 * fe.signals[n].amplitude * fe.signals[n].amplitude;
+    sigma = $sqrt(sigma2);
+    step  = sigma / 200.0;
+    for (real x = -10.0 * sigma; x < 10.0 * sigma; x += step) begin
+      real level;
+      real absolute = x < 0.0 ? -x : x;
+      if (fe.two_bit) level = absolute >= 2.0 ? 3.0 : 1.0;
+      else begin
+        int magnitude = int'($floor(absolute / 2.0));
+        if (magnitude > 7) magnitude = 7;
+        level = 2.0 * magnitude + 1.0;
+      end
+      total += level * level * $exp(-0.5 * x * x / sigma2) * step;
+    end
+    return total / $sqrt(2.0 * 3.141592653589793 * sigma2);
+  endfunction
+
+  // Lock check on the tap magnitudes averaged over the last count dumps, plus the code phase
+  // against the generator.
+  //
+  // Magnitudes are taken in units of the noise RMS of one dump's complex sum, whose power is the
+  // interval's samples times twice the mean squared level times the mean of cos^2 + sin^2 of
+  // the carrier table. A tap whose replica matches the signal with amplitude a has a Rician
+  // magnitude with mean between sqrt(rho) a and sqrt(1 + rho a^2) and variance below 1/2, where
+  // rho = C/N0 T comes from the generator. The prompt is taken 1.5 dB below that for
+  // quantization, the carrier table and phase jitter, and with a code error of up to 0.1 chip
+  // (0.05 chip for BOC and TMBOC, whose peak is three times as steep) plus half a sample,
+  // because a replica whose chip edges fall on the sample grid moves by whole samples. Every
+  // threshold sits five standard deviations of the average below the prompt's worst mean and
+  // above the other tap's best mean, so a channel that tracks fails it with a probability below
+  // 3e-7. A check that cannot separate a tracking channel from noise with this many dumps is an
+  // error of the test.
+  function void check_lock(int channel, int count, string what);
+    localparam real Sigmas = 5.0;
+    localparam real LossDb = 1.5;
+    ppy_tb_signal signal;
+    real tables = 0.0;
+    real noise;
+    real rho;
+    real error;
+    real spread;
+    real floor_level;
+    real magnitude[NUM_TAPS];
+    real offsets[NUM_TAPS];
+    int modulation;
+    int length;
+    int n = dumps.exists(channel) ? dumps[channel].size() : 0;
+    if (!lock_signal.exists(channel)) begin
+      $error("%s: channel %0d has no task for the lock check", what, channel);
       return;
     end
-    n = dumps[channel].size();
-    for (int k = n - last_count; k < n; k++) begin
-      bit [511:0] d = dumps[channel][k];
-      real p = tap_power(d, TAP_P);
-      real e = tap_power(
-          d, TAP_E
-      ) > tap_power(
-          d, TAP_L
-      ) ? tap_power(
-          d, TAP_E
-      ) : tap_power(
-          d, TAP_L
+    if (n < count || count < 1) begin
+      $error("%s: channel %0d has %0d dumps, expected at least %0d", what, channel, n, count);
+      return;
+    end
+    signal = lock_signal[channel];
+    modulation = signal.modulation;
+    length = signal.code.size();
+    error = (modulation == MOD_BPSK ? 0.1 : 0.05) + 0.5 / lock_spc[channel];
+    for (int k = 0; k < 32; k++) begin
+      real c = real'(carrier_cos(5'(k)));
+      real q = real'(carrier_sin(5'(k)));
+      tables += (c * c + q * q) / 32.0;
+    end
+    noise = real'(lock_tcoh[channel]) * length * lock_spc[channel] * 2.0 * level_power() * tables;
+    rho = signal.amplitude * signal.amplitude * real'(lock_tcoh[channel]) * length *
+        lock_spc[channel] / (2.0 * fe.noise_sigma * fe.noise_sigma);
+    spread = Sigmas * $sqrt(0.5 / count);
+
+    // Magnitudes averaged over the dumps, in noise units
+    foreach (magnitude[tap]) begin
+      magnitude[tap] = 0.0;
+      for (int k = n - count; k < n; k++)
+      magnitude[tap] += $sqrt(tap_power(dumps[channel][k], tap) / noise);
+      magnitude[tap] = magnitude[tap] / count;
+    end
+
+    // The prompt's worst mean against noise alone
+    begin
+      real low = 1.0;
+      for (real x = -error; x <= error + 1e-9; x += error / 10.0)
+      if (code_correlation(x, modulation) < low) low = code_correlation(x, modulation);
+      if (low < 0.0) low = 0.0;
+      floor_level = $sqrt(rho * (10.0 ** (-LossDb / 10.0))) * low - spread;
+    end
+    if (floor_level < 0.886 + spread) begin
+      $error("%s: channel %0d, %0d dumps at C/N0 T = %.1f cannot separate lock from noise", what,
+             channel, count, rho);
+      return;
+    end
+    if (magnitude[TAP_P] < floor_level)
+      $error(
+          "%s: channel %0d prompt magnitude %.2f over %0d dumps, at least %.2f when locked",
+          what,
+          channel,
+          magnitude[TAP_P],
+          count,
+          floor_level
       );
-      real ve = tap_power(
-          d, TAP_VE
-      ) > tap_power(
-          d, TAP_VL
-      ) ? tap_power(
-          d, TAP_VE
-      ) : tap_power(
-          d, TAP_VL
-      );
-      if (!(p > margin * e && p > 2.0 * ve && p > 0.0))
+
+    // Each other tap against the prompt
+    offsets[TAP_VE] = real'(lock_very_early[channel]) / lock_spc[channel];
+    offsets[TAP_E]  = real'(lock_early[channel]) / lock_spc[channel];
+    offsets[TAP_L]  = offsets[TAP_E];
+    offsets[TAP_VL] = offsets[TAP_VE];
+    foreach (offsets[tap]) begin
+      real high = 0.0;
+      real ratio;
+      if (tap == TAP_P) continue;
+      for (real x = offsets[tap] - error; x <= offsets[tap] + error + 1e-9; x += error / 10.0) begin
+        real r = code_correlation(x, modulation);
+        if (r < 0.0) r = -r;
+        if (r > high) high = r;
+      end
+      ratio = floor_level / ($sqrt(1.0 + rho * high * high) + spread);
+      if (magnitude[TAP_P] <= ratio * magnitude[tap])
         $error(
-            "%s: channel %0d dump %0d not on the peak: P %.3g, max E/L %.3g, max VE/VL %.3g",
+            "%s: channel %0d tap %0d magnitude %.2f against prompt %.2f over %0d dumps, the \
+prompt must exceed %.3f times it",
             what,
             channel,
-            k,
-            p,
-            e,
-            ve
+            tap,
+            magnitude[tap],
+            magnitude[TAP_P],
+            count,
+            ratio
+        );
+    end
+
+    // Every one of these epochs lies where the generator has its code epoch
+    for (int k = n - count; k < n; k++) begin
+      longint unsigned t = record_time(dumps[channel][k]);
+      real phase = signal.code_phase(fe.time_of(t));
+      real sample = 1.0 / lock_spc[channel];
+      if (phase > length / 2.0) phase -= length;
+      if (phase < -(2.0 * error) || phase > sample + 2.0 * error)
+        $error(
+            "%s: channel %0d dump at %0d closes %.3f chips from the signal's code epoch",
+            what,
+            channel,
+            t,
+            phase
         );
     end
   endfunction

@@ -16,6 +16,8 @@ package ppy_tb_pkg;
   `include "ppy_tb_fe_driver.svh"
   `include "ppy_tb_env.svh"
   `include "ppy_tb_tests.svh"
+  `include "ppy_tb_sync_tests.svh"
+  `include "ppy_tb_search_tests.svh"
 
   function automatic ppy_tb_test make_test(string name, ppy_tb_env env);
     ppy_tb_test_smoke smoke;
@@ -41,6 +43,12 @@ package ppy_tb_pkg;
     ppy_tb_test_swap_wrap_group swap_wrap_group;
     ppy_tb_test_l1c_latch_straddle l1c_latch_straddle;
     ppy_tb_test_queue_overflow queue_overflow;
+    ppy_tb_test_sync_l5q sync_l5q;
+    ppy_tb_test_sync_e5aq sync_e5aq;
+    ppy_tb_test_sync_dr4 sync_dr4;
+    ppy_tb_test_sync_dr8 sync_dr8;
+    ppy_tb_test_sync_l1c sync_l1c;
+    ppy_tb_test_sync_checks sync_checks;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -134,7 +142,31 @@ package ppy_tb_pkg;
         queue_overflow = new(env);
         return queue_overflow;
       end
-      default: return null;
+      "sync_l5q": begin
+        sync_l5q = new(env);
+        return sync_l5q;
+      end
+      "sync_e5aq": begin
+        sync_e5aq = new(env);
+        return sync_e5aq;
+      end
+      "sync_dr4": begin
+        sync_dr4 = new(env);
+        return sync_dr4;
+      end
+      "sync_dr8": begin
+        sync_dr8 = new(env);
+        return sync_dr8;
+      end
+      "sync_l1c": begin
+        sync_l1c = new(env);
+        return sync_l1c;
+      end
+      "sync_checks": begin
+        sync_checks = new(env);
+        return sync_checks;
+      end
+      default: return make_search_test(name, env);
     endcase
   endfunction
 endpackage

@@ -3,6 +3,7 @@ class ppy_tb_signal;
   // Spreading codes and modulation
   bit         code                [];
   bit         secondary           [];
+  int         secondary_offset;
   int         modulation;
   bit  [32:0] boc_mask;
 
@@ -19,6 +20,7 @@ class ppy_tb_signal;
 
   function new();
     modulation = MOD_BPSK;
+    secondary_offset = 0;
     boc_mask = '0;
     chip_rate_hz = 10.23e6;
     rf_hz = 0.0;
@@ -73,11 +75,18 @@ class ppy_tb_signal;
 
     sec_bit = 0;
     if (secondary.size() > 0) begin
-      sec_index = longint'(period) % longint'(secondary.size());
+      sec_index = (longint'(period) + secondary_offset) % longint'(secondary.size());
       if (sec_index < 0) sec_index += secondary.size();
       sec_bit = secondary[sec_index];
     end
     return (code[chip] ^ sub ^ sec_bit) ? -1.0 : 1.0;
+  endfunction
+
+  // Secondary index of the period that starts at a code epoch near time t
+  function int secondary_index_at_epoch(real t);
+    longint period = longint'($floor(code_chips(t) / real'(code.size()) + 0.5));
+    longint index = (period + secondary_offset) % longint'(secondary.size());
+    return int'(index < 0 ? index + secondary.size() : index);
   endfunction
 
   // Adds this signal at time t to a complex sample

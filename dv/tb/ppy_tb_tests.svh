@@ -15,6 +15,9 @@ virtual class ppy_tb_test;
   localparam int DescL1c = 2;
   localparam int DescFixed = 3;
 
+  // A 1,023-chip period at 50 dB-Hz has C/N0 T = 10, so the lock check needs this many dumps
+  localparam int ShortCodeLockDumps = 40;
+
   function new(ppy_tb_env test_env);
     env = test_env;
     rng = new(env.seed ^ 64'h7e57);
@@ -82,7 +85,7 @@ virtual class ppy_tb_test;
     env.set_boc_mask(TmbocMask);
   endtask
 
-  task automatic wait_dumps(int channel, int count, int unsigned timeout);
+  task automatic wait_dumps(int channel, int count, longint unsigned timeout);
     longint unsigned limit = env.cycle + timeout;
     while (env.cycle < limit && (!env.dumps.exists(
         channel
@@ -114,35 +117,6 @@ virtual class ppy_tb_test;
     ppy_tb_signal signal = short_signal(code, epoch_sample, doppler_hz);
     signal.chips_at_zero += 0.125;
     return signal;
-  endfunction
-
-  // Lock check on tap powers summed over the last dumps, for intervals short enough that one
-  // dump's noise can put an early or late tap above the prompt
-  function void check_lock_average(int channel, int count, string what);
-    real power[NUM_TAPS];
-    int n = env.dumps.exists(channel) ? env.dumps[channel].size() : 0;
-    if (n < count) begin
-      $error("%s: channel %0d has %0d dumps, expected at least %0d", what, channel, n, count);
-      return;
-    end
-    foreach (power[tap]) begin
-      power[tap] = 0.0;
-      for (int k = n - count; k < n; k++) power[tap] += tap_power(env.dumps[channel][k], tap);
-    end
-    if (!(power[TAP_P] > 0.8 * power[TAP_E] && power[TAP_P] > 0.8 * power[TAP_L] &&
-          power[TAP_P] > 2.0 * power[TAP_VE] && power[TAP_P] > 2.0 * power[TAP_VL]))
-      $error(
-          "%s: channel %0d not on the peak over its last %0d dumps: VE %.3g E %.3g P %.3g \
-L %.3g VL %.3g",
-          what,
-          channel,
-          count,
-          power[TAP_VE],
-          power[TAP_E],
-          power[TAP_P],
-          power[TAP_L],
-          power[TAP_VL]
-      );
   endfunction
 
   function longint unsigned last_dump_time(int channel);
@@ -196,14 +170,16 @@ class ppy_tb_test_smoke extends ppy_tb_test;
     env.command(8'hff, args, ACK_BAD_OPCODE, ack, "opcode ff");
     env.command(8'h00, args, ACK_BAD_OPCODE, ack, "opcode 00");
 
-    // Search and sync are not in this release
+    // An ACQ with no bins, and an ABORT with nothing to abort
     args[0] = {2'd0, 2'd1, 8'd5, 1'b0, 3'(DescL5), 16'h0005};
     args[1] = {8'd1, 8'd4, 2'd0, 14'd10230};
-    env.command(OP_ACQ, args, ACK_UNSUPPORTED, ack, "ACQ");
-    env.command(OP_ABORT, args, ACK_UNSUPPORTED, ack, "ABORT");
+    env.command(OP_ACQ, args, ACK_BAD_SEARCH, ack, "ACQ with no bins");
+    env.command(OP_ABORT, args, ACK_OK, ack, "ABORT");
+
+    // SYNC on an idle channel
     args[0] = 0;
     args[1] = {1'b0, 3'd2, 1'b0, 11'd20, 6'd0, 10'd40};
-    env.command(OP_SYNC, args, ACK_UNSUPPORTED, ack, "SYNC");
+    env.command(OP_SYNC, args, ACK_BAD_STATE, ack, "SYNC on an idle channel");
     args = '{default: 0};
     args[0] = {20'd0, 1'b1, 3'(DescL5), 2'd0, 6'd1};
     args[2] = 32'h0000_0005;
@@ -373,9 +349,9 @@ class ppy_tb_test_all_channels extends ppy_tb_test;
       int d2 = (c % 4 == 3) ? 31 : d1 + 2;
       env.track(c, DescL5, signals[c], 5 * (c % 8), d1, d2, 1, 120, 40, 8, start);
     end
-    for (int c = 0; c < env.num_channels; c++) wait_dumps(c, 3, 2_500_000);
+    for (int c = 0; c < env.num_channels; c++) wait_dumps(c, 5, 2_500_000);
     for (int c = 0; c < env.num_channels; c++)
-      env.check_lock(c, 1, $sformatf("channel %0d of %0d", c, env.num_channels));
+      env.check_lock(c, 4, $sformatf("channel %0d of %0d", c, env.num_channels));
 
     // Correlator load against the 7,000-clock block budget
     env.read_reg(RegBlockClocks, data);
@@ -455,9 +431,7 @@ class ppy_tb_test_code_wrap extends ppy_tb_test;
               t % 1024
           );
       end
-      // Chip edges sit exactly on samples here, so the first update can move the replica by a
-      // whole sample and leave early and prompt equal (the default margin allows that)
-      env.check_lock(c, 1, $sformatf("code wrap channel %0d", c));
+      env.check_lock(c, 2, $sformatf("code wrap channel %0d", c));
     end
   endtask
 endclass
@@ -976,8 +950,43 @@ class ppy_tb_test_ring_full extends ppy_tb_test;
   endfunction
 
   virtual function longint unsigned cycle_budget();
-    return 3_000_000;
+    return 5_000_000;
   endfunction
+
+  localparam int BurstLatches = 40;
+  localparam int SpacedLatches = 20;
+
+  int channels = 0;
+
+  virtual function void after_finish();
+    $display("ring full: the model expects %0d LATCH records, %0d were read",
+             env.model.latch_records_expected(), env.latches.size());
+  endfunction
+
+  // One LATCH record per channel for each block that a burst reaches, never two at one block
+  task automatic check_burst(int first, longint unsigned pushed, longint unsigned acked);
+    longint unsigned earliest = pushed >= 1024 ? 1024 * (pushed / 1024 - 1) : 0;
+    for (int c = 0; c < channels; c++) begin
+      longint unsigned times[$];
+      for (int k = first; k < env.latches.size(); k++) begin
+        longint unsigned t = record_time(env.latches[k]);
+        if (record_channel(env.latches[k]) != c) continue;
+        if (t % 1024 != 0 || t < earliest || t > acked + 2048)
+          $error(
+              "channel %0d: LATCH at %0d, burst pushed from %0d and acknowledged by %0d",
+              c,
+              t,
+              pushed,
+              acked
+          );
+        foreach (times[n]) if (times[n] == t) $error("channel %0d: two LATCH records at %0d", c, t);
+        times.push_back(t);
+      end
+      if (times.size() == 0)
+        $error("channel %0d: no LATCH record for a burst of %0d", c, BurstLatches);
+      $display("ring full: channel %0d wrote %0d LATCH records for the burst", c, times.size());
+    end
+  endtask
 
   task automatic body();
     bit code[];
@@ -987,7 +996,7 @@ class ppy_tb_test_ring_full extends ppy_tb_test;
     longint unsigned start;
     int id;
     int rejected_pushes = 0;
-    int channels = env.num_channels < 4 ? env.num_channels : 4;
+    channels = env.num_channels < 4 ? env.num_channels : 4;
     setup_bands();
     env.set_ctrl(0, 1);
     random_code(code, 10230);
@@ -1015,18 +1024,48 @@ class ppy_tb_test_ring_full extends ppy_tb_test;
       env.fe.signals.push_back(signal);
       env.track(c, DescL5, signal, 0, 2, 4, 1, 120, 40, 8, start);
     end
+    for (int c = 0; c < channels; c++) wait_dumps(c, 1, 2_000_000);
     env.drain(1000);
 
-    // Firmware stops reading; every LATCH adds an ACK and a record per channel
-    env.reader_paused = 1;
+    // A burst that firmware reads in full
     args = '{default: 0};
     args[0] = 32'hffff_ffff;
+    begin
+      int ids[$];
+      int first = env.latches.size();
+      longint unsigned pushed = env.fe.core_time;
+      longint unsigned acked = 0;
+      bit [511:0] ack;
+      env.axil.max_delay = 0;
+      for (int k = 0; k < BurstLatches; k++) begin
+        env.push(OP_LATCH, args, id, 1);
+        if (id < 0) rejected_pushes++;
+        else ids.push_back(id);
+      end
+      env.axil.max_delay = 3;
+      foreach (ids[k]) begin
+        env.wait_ack(ids[k], ack);
+        if (ack != '0 && record_time(ack) > acked) acked = record_time(ack);
+      end
+      env.wait_samples(3 * 1024);
+      env.drain(1000);
+      check_burst(first, pushed, acked);
+    end
+
+    // Firmware stops reading. The same burst again, then LATCHes a block and a half apart, each
+    // of which adds an ACK and one record per channel, so the FIFO overflows.
+    env.reader_paused  = 1;
     env.axil.max_delay = 0;
-    for (int k = 0; k < 40; k++) begin
+    for (int k = 0; k < BurstLatches; k++) begin
       env.push(OP_LATCH, args, id, 1);
       if (id < 0) rejected_pushes++;
     end
     env.axil.max_delay = 3;
+    for (int k = 0; k < SpacedLatches; k++) begin
+      env.wait_samples(1536);
+      env.push(OP_LATCH, args, id, 1);
+      if (id < 0) rejected_pushes++;
+    end
     env.wait_samples(2 * 40920);
     env.read_reg(RegDropCount, drops);
     if (drops == 0) $error("no record dropped with the ring full and the FIFO filled");
@@ -1108,7 +1147,7 @@ class ppy_tb_test_core_reset extends ppy_tb_test;
     env.expect_reg(RegCmdStatus, 0, 32'h1f);
     start_channel(channel);
     wait_dumps(channel, 2, 1_500_000);
-    env.check_lock(channel, 1, "after the mid-burst reset");
+    env.check_lock(channel, 2, "after the mid-burst reset");
 
     // Mid-command: CMD_PUSH address taken, reset before the response
     args = '{default: 0};
@@ -1128,7 +1167,7 @@ class ppy_tb_test_core_reset extends ppy_tb_test;
     env.expect_reg(RegCmdStatus, 0, 32'hffff_001f);
     start_channel(channel);
     wait_dumps(channel, 2, 1_500_000);
-    env.check_lock(channel, 1, "after the mid-command reset");
+    env.check_lock(channel, 2, "after the mid-command reset");
     if (!env.acks.exists(0)) $error("no ACK for command 0 after the reset");
   endtask
 endclass
@@ -1802,7 +1841,8 @@ class ppy_tb_test_ring_done_order extends ppy_tb_test;
       $error("no RING_DONE read came while a burst's data was in flight");
     if (env.consumed < 10 * 16)
       $error("only %0d records read, 10 laps of the ring expected", env.consumed);
-    for (int c = 0; c < channels; c++) check_lock_average(c, 4, "ring done order");
+    for (int c = 0; c < channels; c++) wait_dumps(c, ShortCodeLockDumps, 1_000_000);
+    for (int c = 0; c < channels; c++) env.check_lock(c, ShortCodeLockDumps, "ring done order");
   endtask
 endclass
 
@@ -2202,7 +2242,8 @@ class ppy_tb_test_queue_overflow extends ppy_tb_test;
     if (env.acks.size() != ids.size())
       $error("%0d ACKs for %0d accepted pushes", env.acks.size(), ids.size());
     for (int c = 0; c < channels; c++) env.running[c] = 1;
-    for (int c = 0; c < channels; c++) wait_dumps(c, 4, 1_000_000);
-    for (int c = 0; c < channels; c++) check_lock_average(c, 4, "queue overflow");
+    for (int c = 0; c < channels; c++) env.note_settings(c, 2, 5, 1);
+    for (int c = 0; c < channels; c++) wait_dumps(c, ShortCodeLockDumps + 2, 1_500_000);
+    for (int c = 0; c < channels; c++) env.check_lock(c, ShortCodeLockDumps, "queue overflow");
   endtask
 endclass

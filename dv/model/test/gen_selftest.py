@@ -25,7 +25,6 @@ SIN = [2, 5, 8, 10, 12, 14, 15, 16, 16, 15, 14, 12, 10, 8, 5, 2,
 OP_ACQ, OP_TRK, OP_RECFG, OP_STOP, OP_LATCH = 0x01, 0x03, 0x05, 0x06, 0x07
 REC_ACK, REC_DUMP, REC_UPDATE, REC_SWAP, REC_LATCH, REC_OVERFLOW = 1, 2, 3, 4, 5, 6
 ACK_OK, ACK_BAD_OPCODE, ACK_BAD_SPACING, ACK_BAD_STATE = 0x00, 0x10, 0x16, 0x18
-ACK_UNSUPPORTED = 0x20
 ACK_BAD_CHANNEL, ACK_BAD_DESCRIPTOR, ACK_BAD_CODE, ACK_BAD_TCOH = 0x11, 0x12, 0x13, 0x14
 ACK_BAD_BANDWIDTH, ACK_BAD_REF_TIME, ACK_NOT_WIPED, ACK_TAG_NOT_FOUND = 0x15, 0x17, 0x19, 0x1a
 ACK_BAD_RATE = 0x1d
@@ -469,7 +468,8 @@ def emit(sc, gains, mutation=None):
     script.push(1, OP_TRK, bad_spacing)
     acks.append(ack(6, 0, 0, 1, OP_TRK, ACK_BAD_SPACING))
     script.push(2, OP_ACQ, [0] * 6)
-    acks.append(ack(0, 0, 0, 2, OP_ACQ, ACK_UNSUPPORTED))
+    # code length 0
+    acks.append(ack(0, 0, 0, 2, OP_ACQ, ACK_BAD_CODE))
     script.push(3, 0x09, [0] * 6)
     acks.append(ack(0, 0, 0, 3, 0x09, ACK_BAD_OPCODE))
     trk = [ch | (sc.slot << 16), sc.length | (sc.d1 << 16) | (sc.d2 << 24),
@@ -639,8 +639,8 @@ def emit_commands_and_retask(rng, gains, mutation=None):
         (OP_TRK, variant(4, 1_000_000), 1, ACK_BAD_REF_TIME),
         (OP_RECFG, base, 1, ACK_BAD_STATE),
         (OP_STOP, base, 1, ACK_BAD_STATE),
-        (OP_SYNC, base, None, ACK_UNSUPPORTED),
-        (OP_ABORT, [0] * 6, 0, ACK_UNSUPPORTED),
+        (OP_SYNC, base, 1, ACK_BAD_STATE),
+        (OP_ABORT, [0] * 6, 0, ACK_OK),
         (OP_LATCH, [0xFF, 0, 0, 0, 0, 0], 0, ACK_OK),
         (0x00, [0] * 6, 0, ACK_BAD_OPCODE),
     ]

@@ -1,0 +1,1702 @@
+// Top-level search tests
+`include "ppy_tb_search_model.svh"
+
+// One pushed ACQ and what came back for it
+class ppy_tb_acq_launch;
+  int id;
+  ppy_tb_acq_config cfg;
+  longint unsigned push_time;
+  longint unsigned expected_start;
+  bit acked;
+  bit [511:0] ack;
+  bit have_record;
+  bit [511:0] record;
+  ppy_tb_acq_result result;
+endclass
+
+// Search scoreboard and shared steps of the search tests
+virtual class ppy_tb_search_test extends ppy_tb_test;
+  localparam int DescL1ca = 4;
+  localparam int DescEmpty = 5;
+  localparam int DescL1Narrow = 6;
+  localparam real L1caIf = 4.092e6;
+  localparam bit [15:0] RegSnapThreshold = 16'h0080;
+
+  ppy_tb_search_model search;
+  ppy_tb_acq_launch launches[int];
+  ppy_tb_acq_launch by_tag[int];
+  ppy_tb_acq_launch table_entries[$];
+  bit handoff_unreachable[int];
+  longint handoff_target[int];
+  int unsigned blocks_before[int];
+  longint unsigned aligned_start;
+  ppy_tb_rng reader_rng;
+  bit reader_seq_known;
+  int unsigned reader_next_seq;
+  int unsigned search_records;
+  int unsigned acq_checked;
+  int unsigned handoffs_exact;
+  int unsigned handoffs_unchecked;
+
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+    search = new(env.model, env.num_lanes);
+    reader_rng = new(env.seed ^ 64'h5ea4);
+  endfunction
+
+  // The environment's reader hands every record to the channel model, which does not know the
+  // search yet. This reader takes its place for the search tests: search records are checked
+  // here and the rest go to the channel model as before.
+  task automatic start_search_reader();
+    env.reader_paused = 1;
+    fork
+      search_reader();
+    join_none
+  endtask
+
+  local task automatic search_reader();
+    forever begin
+      bit [31:0] done_count;
+      bit [1:0] resp;
+      bit done;
+      env.core_cycles(env.poll_min + reader_rng.below(env.poll_span));
+      if (!env.reader_active || !env.core_vif.rst_n) continue;
+      env.axil.read(RegRingDone, done_count, resp, done);
+      if (!done || !env.reader_active) continue;
+      if (resp != RespOkay) $error("RING_DONE read: response %0d", resp);
+      if (done_count - env.last_done > 32'h8000_0000)
+        $error("RING_DONE went back from %0d to %0d", env.last_done, done_count);
+      env.last_done = done_count;
+      if (env.consumed == done_count) continue;
+      while (env.consumed != done_count) begin
+        take(env.consumed);
+        env.consumed++;
+      end
+      env.write_reg(RegRingRead, env.consumed);
+    end
+  endtask
+
+  local function void take(int unsigned index);
+    bit [39:0] addr = env.memory.slot_address(index);
+    bit [511:0] record;
+    int kind;
+    int unsigned seq;
+    if (!env.memory.line_index.exists(addr) || env.memory.line_index[addr] != index) begin
+      $error("ring slot of record %0d (%h) does not hold it", index, addr);
+      return;
+    end
+    record = env.memory.read_record(addr);
+    kind = record_type(record);
+    seq = record_seq(record);
+    if (env.show_records)
+      $display("record %0d: %s %h", index, record_name(record), record[511:128]);
+    if (reader_seq_known && seq != reader_next_seq)
+      $error("sequence %0d after %0d: %s", seq, reader_next_seq - 1, record_name(record));
+    reader_seq_known = 1;
+    reader_next_seq  = seq + 1;
+
+    if (is_search_record(record)) begin
+      env.model.next_seq = longint'(seq) + 1;
+      env.model.records_checked++;
+      search_records++;
+      if (kind == REC_ACK) take_search_ack(record);
+      else take_acq_record(record);
+    end else begin
+      if (kind == REC_ACK && int'(record[2*64+16+:8]) == OP_TRK) prepare_trk(record);
+      env.model.check_record(record);
+      if (kind == REC_ACK) after_trk(record);
+    end
+
+    env.records.push_back(record);
+    env.type_count[kind] = env.type_count.exists(kind) ? env.type_count[kind] + 1 : 1;
+    case (kind)
+      REC_ACK: begin
+        int id = int'(record[2*64+:16]);
+        if (env.acks.exists(id)) $error("second ACK for command %0d: %s", id, record_name(record));
+        else if (!env.pushed_opcode.exists(id))
+          $error("ACK for command %0d that was never pushed", id);
+        env.acks[id] = record;
+      end
+      REC_DUMP: begin
+        bit [511:0] queue[$];
+        int channel = record_channel(record);
+        if (env.dumps.exists(channel)) queue = env.dumps[channel];
+        queue.push_back(record);
+        env.dumps[channel] = queue;
+      end
+      REC_SWAP: begin
+        bit [511:0] queue[$];
+        int channel = record_channel(record);
+        if (env.swaps.exists(channel)) queue = env.swaps[channel];
+        queue.push_back(record);
+        env.swaps[channel] = queue;
+      end
+      REC_LATCH: env.latches.push_back(record);
+      REC_OVERFLOW: env.overflow_total += record_beat(record, 2);
+      default: ;
+    endcase
+    ->env.record_seen;
+  endfunction
+
+  static function bit is_search_record(bit [511:0] record);
+    if (record_type(record) == REC_ACQ) return 1;
+    return record_type(record) == REC_ACK && int'(record[2*64+16+:8]) inside {OP_ACQ, OP_ABORT};
+  endfunction
+
+  // ACK of an ACQ or an ABORT: channel and generation 0, the ACQ's tag in the detail field
+  local function void take_search_ack(bit [511:0] record);
+    int id = int'(record[2*64+:16]);
+    int opcode = int'(record[2*64+16+:8]);
+    int status = int'(record[2*64+24+:8]);
+    if (env.model.commands.exists(id)) begin
+      env.model.commands[id].acked = 1;
+      env.model.commands[id].status = status;
+      env.model.commands[id].ack_time = record_time(record);
+    end
+    if (record_channel(record) != 0 || record_generation(record) != 0)
+      $error(
+          "%s: an ACQ or ABORT acknowledgment names channel %0d generation %0d",
+          record_name(
+              record
+          ),
+          record_channel(
+              record
+          ),
+          record_generation(
+              record
+          )
+      );
+    if (opcode == OP_ABORT && status != ACK_OK)
+      $error("ABORT (cmd %0d) acknowledged %s", id, status_name(status));
+    if (opcode == OP_ABORT && record[2*64+32+:16] != 0)
+      $error("ABORT (cmd %0d) acknowledged with detail %0d", id, record[2*64+32+:16]);
+    if (opcode != OP_ACQ) return;
+    if (!launches.exists(id)) begin
+      $error("ACK of ACQ command %0d that the test did not launch", id);
+      return;
+    end
+    if (launches[id].acked) $error("second ACK for ACQ command %0d", id);
+    launches[id].acked = 1;
+    launches[id].ack   = record;
+    if (int'(record[2*64+32+:16]) != int'(launches[id].cfg.tag))
+      $error(
+          "ACK of ACQ command %0d carries detail %0d, its tag is %0d",
+          id,
+          record[2*64+32+:16],
+          launches[id].cfg.tag
+      );
+  endfunction
+
+  // REC_ACQ against the search model
+  local function void take_acq_record(bit [511:0] record);
+    int unsigned tag = record[7*64+:16];
+    ppy_tb_acq_launch launch;
+    ppy_tb_acq_config cfg;
+    longint unsigned start = record_time(record);
+    int flags = record_flags(record);
+    if (!by_tag.exists(tag)) begin
+      $error("%s names tag %0d, which no ACQ used", record_name(record), tag);
+      return;
+    end
+    launch = by_tag[tag];
+    cfg = launch.cfg;
+    if (launch.have_record) $error("second REC_ACQ for tag %0d", tag);
+    launch.have_record = 1;
+    launch.record = record;
+    if (!launch.acked || env.ack_status(launch.ack) != ACK_OK)
+      $error("REC_ACQ for tag %0d, whose ACQ was not acknowledged OK before it", tag);
+    if (record_channel(record) != 0 || record_generation(record) != 0)
+      $error("%s: channel and generation must be 0", record_name(record));
+    if (launch.expected_start != 0 && start != launch.expected_start)
+      $error(
+          "REC_ACQ tag %0d: S0 %0d, the idle search was asked at %0d, so %0d expected",
+          tag,
+          start,
+          launch.push_time,
+          launch.expected_start
+      );
+    if (start % 1024 != 0 || (!cfg.reuse && start + TIME_SLACK < launch.push_time))
+      $error(
+          "REC_ACQ tag %0d: S0 %0d is not a block start after the push at %0d",
+          tag,
+          start,
+          launch.push_time
+      );
+
+    // Stopped searches carry no peak and never enter the table
+    if (flags[FLAG_TRUNCATED]) begin
+      for (int i = 0; i < 4; i++)
+      if (record[(2+i)*64+44]) $error("truncated REC_ACQ tag %0d has valid peak %0d", tag, i);
+      $display("search: tag %0d stopped early (flags %h)", tag, flags);
+      return;
+    end
+    if (flags != 0) $error("REC_ACQ tag %0d: flags %h", tag, flags);
+
+    // Snapshot, captured or reused
+    if (!cfg.reuse) begin
+      if (record_time(launch.ack) + 1 < start + cfg.snapshot_samples() * cfg.decimation())
+        $error(
+            "ACQ tag %0d acknowledged at %0d, before its capture from %0d could end",
+            tag,
+            record_time(
+                launch.ack
+            ),
+            start
+        );
+      if (!search.capture(
+              start, cfg.decimation(), cfg.snapshot_samples(), cfg.if_word, env.model.snap_threshold
+          ))
+        return;
+    end else begin
+      if (!search.snap_valid || search.snap_start != start ||
+          search.snap_decimation != cfg.decimation() ||
+          search.snap_samples != cfg.snapshot_samples())
+        $error(
+            "REC_ACQ tag %0d reused a snapshot from %0d, the model holds one from %0d",
+            tag,
+            start,
+            search.snap_start
+        );
+    end
+    launch.result = new();
+    search.search(cfg, launch.result);
+    compare_acq(record, launch);
+
+    // Result table of the last four, newest first
+    table_entries.push_front(launch);
+    if (table_entries.size() > 4) void'(table_entries.pop_back());
+  endfunction
+
+  // The cycle count is N clocks a pass plus a tail of about 2 NL clocks and, per post-pass, a
+  // preload of up to NL values and a drain of about NL clocks. We allow twice that and a few
+  // tens of clocks per peak.
+  local function void compare_acq(bit [511:0] record, ppy_tb_acq_launch launch);
+    ppy_tb_acq_result expected = launch.result;
+    ppy_tb_acq_config cfg = launch.cfg;
+    longint unsigned cycles = longint'(record[7*64+34+:30]) << 6;
+    longint unsigned floor_cycles = cfg.snapshot_samples() * expected.passes();
+    longint unsigned tail = 4 * env.num_lanes + 256 +
+        expected.post_passes * (4 * env.num_lanes + 256);
+    int errors = 0;
+    acq_checked++;
+    for (int i = 0; i < 4; i++) begin
+      bit [63:0] want = ppy_tb_search_model::peak_beat(expected.peaks[i]);
+      bit [63:0] seen = record_beat(record, 2 + i);
+      bit [63:0] mask = expected.peaks[i].valid ? '1 : 64'h0000_1F00_0000_0000;
+      if ((seen & mask) != (want & mask)) begin
+        errors++;
+        $error(
+            "REC_ACQ tag %0d peak %0d: resolved %0d folded %0d bin %0d offset %h valid %0b value %h, model %0d %0d %0d %h %0b %h",
+            cfg.tag, i, seen[15:0], seen[31:16], seen[39:32], seen[43:40], seen[44], seen[63:48],
+            want[15:0], want[31:16], want[39:32], want[43:40], want[44], want[63:48]);
+      end
+    end
+    if (record[6*64+:40] != expected.noise[39:0]) begin
+      errors++;
+      $error("REC_ACQ tag %0d: noise sum %0d, model %0d", cfg.tag, record[6*64+:40],
+             expected.noise);
+    end
+    if (longint'(record[6*64+40+:24]) != expected.cells) begin
+      errors++;
+      $error("REC_ACQ tag %0d: cell count %0d, model %0d", cfg.tag, record[6*64+40+:24],
+             expected.cells);
+    end
+    if (int'(record[7*64+16+:18]) != int'(expected.passes())) begin
+      errors++;
+      $error("REC_ACQ tag %0d: pass count %0d, model %0d main and %0d post", cfg.tag,
+             record[7*64+16+:18], expected.main_passes, expected.post_passes);
+    end
+    if (cycles + 63 < floor_cycles || cycles > floor_cycles + tail) begin
+      errors++;
+      $error("REC_ACQ tag %0d: %0d cycles, the passes take %0d and the tail at most %0d", cfg.tag,
+             cycles, floor_cycles, tail);
+    end
+    $display("search: tag %0d (%s) S0 %0d, %0d passes, %0d cycles, %0d cells, %s", cfg.tag,
+             cfg.describe(), record_time(record), expected.passes(), cycles, expected.cells,
+             errors == 0 ? "matches the model" : "DIFFERS from the model");
+    for (int i = 0; i < 4; i++)
+    if (expected.peaks[i].valid)
+      $display(
+          "search:   peak %0d bin %0d folded %0d resolved %0d offset %0d value %0d handoff chip %0d frac %h",
+          i,
+          expected.peaks[i].bin,
+          expected.peaks[i].folded,
+          expected.peaks[i].resolved,
+          expected.peaks[i].offset,
+          expected.peaks[i].value,
+          expected.peaks[i].handoff_chip,
+          expected.peaks[i].handoff_frac
+      );
+  endfunction
+
+  function ppy_tb_acq_launch table_lookup(int unsigned tag);
+    foreach (table_entries[n]) if (table_entries[n].cfg.tag == tag) return table_entries[n];
+    return null;
+  endfunction
+
+  // TRK with from_acq: the channel model takes explicit parameters only, so the accepted TRK
+  // is rewritten as the explicit TRK that starts the channel in the same code state. A
+  // fraction that 18 bits cannot carry is reached through the reference time; when the rate
+  // has too many trailing zeros for that, the channel is left unchecked and the count says so.
+  local function void prepare_trk(bit [511:0] ack);
+    int id = int'(ack[2*64+:16]);
+    ppy_model_cmd cmd;
+    ppy_tb_acq_launch launch;
+    ppy_tb_acq_peak peak;
+    longint unsigned block = env.ack_start_block(ack);
+    longint product, rate, delta, target, low, solution, remainder;
+    longint span;
+    if (!env.model.commands.exists(id)) return;
+    cmd = env.model.commands[id];
+    if (!cmd.args[0][11]) return;
+
+    // The channel model knows only TAG_NOT_FOUND for from_acq, so a descriptor that differs from
+    // the ACQ's is shown to it as an empty descriptor, which it answers with BAD_DESCRIPTOR
+    launch = table_lookup(cmd.args[2][15:0]);
+    if (env.ack_status(
+            ack
+        ) == ACK_BAD_DESCRIPTOR && launch != null && launch.result.peaks[
+            cmd.args[2][17:16]].valid && cmd.args[0][10:8] != launch.cfg.descriptor) begin
+      cmd.args[0][11] = 0;
+      cmd.desc_cfg = 0;
+      return;
+    end
+    if (env.ack_status(ack) != ACK_OK) return;
+    if (launch == null) begin
+      $error("TRK (cmd %0d) accepted with tag %0d, which the model's result table does not hold",
+             id, cmd.args[2][15:0]);
+      return;
+    end
+    peak = launch.result.peaks[cmd.args[2][17:16]];
+    if (!peak.valid) begin
+      $error("TRK (cmd %0d) accepted for invalid peak %0d of tag %0d", id, cmd.args[2][17:16],
+             launch.cfg.tag);
+      return;
+    end
+    if (cmd.args[0][10:8] != launch.cfg.descriptor)
+      $error(
+          "TRK (cmd %0d) names descriptor %0d, the ACQ used %0d",
+          id,
+          cmd.args[0][10:8],
+          launch.cfg.descriptor
+      );
+
+    // Code state at the start block, as TRK propagates it
+    product = longint'(signed'(peak.doppler)) * longint'({32'd0, launch.cfg.ratio});
+    rate = longint'({32'd0, launch.cfg.chip_rate}) + (product >>> 32);
+    rate = longint'({32'd0, rate[31:0]});
+    delta = longint'((1024 * block - record_time(launch.record)) & 64'hFFFF_FFFF);
+    span = longint'(launch.cfg.len) << 32;
+    target = ppy_tb_search_model::wrap_position(
+        (longint'(peak.handoff_chip) << 32) + longint'({32'd0, peak.handoff_frac}) +
+        ppy_tb_search_model::wrap_position(
+            rate * delta, launch.cfg.len
+        ),
+        launch.cfg.len
+    );
+
+    // Explicit form: rate x delta' supplies the low 14 fraction bits
+    low = target & 64'h3FFF;
+    solution = -1;
+    for (longint d = 0; d < 16384; d++)
+    if (((rate * d) & 64'h3FFF) == low) begin
+      solution = d;
+      break;
+    end
+    if (solution < 0) solution = 0;
+    remainder = ppy_tb_search_model::wrap_position(target - rate * solution, launch.cfg.len);
+    cmd.args[0][11] = 0;
+    cmd.args[0][23:16] = 8'(launch.cfg.slot);
+    cmd.args[1][13:0] = 14'(launch.cfg.len);
+    cmd.args[2] = {14'(remainder >> 32), remainder[31:14]};
+    cmd.args[3] = peak.doppler;
+    cmd.args[4] = 32'(1024 * block - longint'(solution));
+    if (remainder[13:0] == 0) handoffs_exact++;
+    else begin
+      handoff_unreachable[id] = 1;
+      handoff_target[id] = target;
+      blocks_before[id] = env.model.channels[cmd.channel()].blocks_run;
+    end
+    $display("search: TRK cmd %0d from tag %0d starts channel %0d at block %0d", id,
+             launch.cfg.tag, cmd.channel(), block);
+  endfunction
+
+  // When the explicit form cannot carry the start state, the channel model has just started
+  // the task and run no block yet, so its code state is set here
+  local function void after_trk(bit [511:0] ack);
+    int id = int'(ack[2*64+:16]);
+    ppy_model_channel channel;
+    ppy_model_cmd cmd;
+    longint target;
+    if (!handoff_unreachable.exists(id)) return;
+    cmd = env.model.commands[id];
+    channel = env.model.channels[cmd.channel()];
+    target = handoff_target[id];
+    if (channel.mode == ppy_model_channel::RUN && channel.task_cmd == cmd &&
+        channel.blocks_run == blocks_before[id]) begin
+      channel.st.chip = int'(target >> 32);
+      channel.st.code_frac = target[31:0];
+      channel.st.mask_index = channel.st.chip % 33;
+      handoffs_exact++;
+      return;
+    end
+    channel.mode = ppy_model_channel::LOST;
+    channel.tasks_lost++;
+    handoffs_unchecked++;
+    $display(
+        "search: TRK cmd %0d: the channel model ran on before its start state was set, its records are not checked",
+        id);
+  endfunction
+
+  // Commands
+
+  function void acq_args(output bit [31:0] args[6], input int tag, int descriptor, int slot,
+                         int spc_code, int fold_code, int len, int nnc, int tcoh, bit [31:0] first,
+                         bit [31:0] step, int bin_count, bit sideband = 0, bit reuse = 0,
+                         bit window = 0, int window_start = 0, int window_len = 0);
+    args[0] = {2'(fold_code), 2'(spc_code), 8'(slot), 1'b0, 3'(descriptor), 16'(tag)};
+    args[1] = {8'(tcoh), 8'(nnc), 2'd0, 14'(len)};
+    args[2] = first;
+    args[3] = step;
+    args[4] = {21'd0, window, reuse, sideband, 8'(bin_count)};
+    args[5] = {2'd0, 14'(window_len), 2'd0, 14'(window_start)};
+  endfunction
+
+  // Pushes an ACQ and notes it for the scoreboard; returns the command ID
+  task automatic push_acq(bit [31:0] args[6], output int id);
+    ppy_tb_acq_launch launch = new();
+    launch.cfg = new();
+    launch.cfg.decode(args);
+    launch.cfg.take_descriptor(env.model);
+    launch.push_time = env.fe.core_time;
+    if (aligned_start != 0 && aligned_start > launch.push_time &&
+        aligned_start - launch.push_time < 1024)
+      launch.expected_start = aligned_start;
+    aligned_start = 0;
+    env.push(OP_ACQ, args, id);
+    if (id < 0) return;
+    launch.id = id;
+    launches[id] = launch;
+    by_tag[launch.cfg.tag] = launch;
+  endtask
+
+  task automatic wait_acq_ack(int id, int expect_status, string what,
+                              int unsigned timeout = 4_000_000);
+    bit [511:0] ack;
+    env.wait_ack(id, ack, timeout);
+    if (ack != '0 && env.ack_status(ack) != expect_status)
+      $error(
+          "%s (cmd %0d): status %s, expected %s",
+          what,
+          id,
+          status_name(
+              env.ack_status(ack)
+          ),
+          status_name(
+              expect_status
+          )
+      );
+  endtask
+
+  task automatic acq(bit [31:0] args[6], int expect_status, string what, output int id);
+    push_acq(args, id);
+    if (id >= 0) wait_acq_ack(id, expect_status, what);
+  endtask
+
+  task automatic wait_acq_record(int id, string what, int unsigned timeout = 6_000_000);
+    longint unsigned limit = env.cycle + timeout;
+    while (env.cycle < limit && !launches[id].have_record) @(posedge env.core_vif.clk);
+    if (!launches[id].have_record)
+      $error(
+          "%s: no REC_ACQ for tag %0d within %0d core clocks", what, launches[id].cfg.tag, timeout
+      );
+  endtask
+
+  // ACQ that a field check must reject, with the status of the first failing check
+  task automatic reject(bit [31:0] args[6], string what);
+    ppy_tb_acq_config cfg = new();
+    int id;
+    int expected;
+    cfg.decode(args);
+    cfg.take_descriptor(env.model);
+    expected = cfg.check_status(env.num_lanes);
+    if (expected == ACK_OK) $error("%s: the model accepts this ACQ", what);
+    acq(args, expected, what, id);
+  endtask
+
+  // Truth from the stimulus
+
+  function real cyclic_distance(real a, real b, real period);
+    real d = a - b;
+    d = d - period * $floor(d / period);
+    return d > period / 2.0 ? period - d : d;
+  endfunction
+
+  // The lane phase is taken at the centre of the first snapshot sample
+  function void check_acq_truth(ppy_tb_acq_launch launch, ppy_tb_signal signal, string what,
+                                bit check_handoff = 0, int peak_index = 0);
+    ppy_tb_acq_config cfg = launch.cfg;
+    ppy_tb_acq_peak   peak;
+    longint unsigned  start;
+    real centre, truth_samples, step_hz, truth_hz, bin_hz, refined_hz, handoff_chips;
+    if (!launch.have_record || launch.result == null) begin
+      $error("%s: no result to check", what);
+      return;
+    end
+    start = record_time(launch.record);
+    peak  = launch.result.peaks[peak_index];
+    if (!peak.valid) begin
+      $error("%s: peak %0d is not valid", what, peak_index);
+      return;
+    end
+    centre = env.fe.time_of(start) + 0.5 * real'(cfg.decimation() - 1) / SampleRateHz;
+    truth_samples = signal.code_phase(centre) * real'(cfg.spc());
+    step_hz = real'(signed'(cfg.step)) / TwoTo32 * SampleRateHz;
+    truth_hz = signal.doppler_hz + signal.doppler_rate_hz_s * centre;
+    bin_hz = real'(signed'(cfg.bin_doppler(peak.bin))) / TwoTo32 * SampleRateHz;
+    refined_hz = real'(signed'(peak.doppler)) / TwoTo32 * SampleRateHz;
+    handoff_chips = real'(peak.handoff_chip) + real'(peak.handoff_frac) / TwoTo32;
+    $display(
+        "truth: %s phase %.2f samples (resolved %0d), Doppler %.1f Hz (bin %.1f, refined %.1f), chip at S0 %.3f (handoff %.3f)",
+        what, truth_samples, peak.resolved, truth_hz, bin_hz, refined_hz, signal.code_phase(
+        env.fe.time_of(start)), handoff_chips);
+
+    // Near rule of the peak list: within one chip
+    if (cyclic_distance(
+            real'(peak.resolved), truth_samples, real'(cfg.len * cfg.spc())
+        ) > real'(cfg.spc()))
+      $error(
+          "%s: resolved phase %0d samples, the signal is at %.2f",
+          what,
+          peak.resolved,
+          truth_samples
+      );
+    if (absolute(bin_hz - truth_hz) > 0.5 * absolute(step_hz) + 0.125 * absolute(step_hz))
+      $error(
+          "%s: bin at %.1f Hz, the signal is at %.1f Hz (step %.1f)",
+          what,
+          bin_hz,
+          truth_hz,
+          step_hz
+      );
+    if (absolute(refined_hz - truth_hz) > 0.5 * absolute(step_hz))
+      $error(
+          "%s: refined Doppler %.1f Hz, the signal is at %.1f Hz (step %.1f)",
+          what,
+          refined_hz,
+          truth_hz,
+          step_hz
+      );
+    // The replica stream starts half a lane off the chip edge, so the handoff lands within
+    // half a lane (1/(2 spc) chip) of the signal apart from noise and the residual Doppler.
+    // Only the handoff tests ask for the half-chip limit.
+    if (check_handoff && cyclic_distance(
+            handoff_chips, signal.code_phase(env.fe.time_of(start)), real'(cfg.len)
+        ) > 0.5)
+      $error(
+          "%s: handoff chip %.3f at S0, the signal is at %.3f",
+          what,
+          handoff_chips,
+          signal.code_phase(
+              env.fe.time_of(start)
+          )
+      );
+  endfunction
+
+  // Level variance of the front-end quantizer for Gaussian noise, by numeric integration
+  function real level_variance();
+    real sigma = env.fe.noise_sigma;
+    real total = 0.0;
+    real dx = sigma / 200.0;
+    for (int n = -2000; n < 2000; n++) begin
+      real x = (real'(n) + 0.5) * dx;
+      real density = $exp(
+          -0.5 * x * x / (sigma * sigma)
+      ) / (sigma * $sqrt(
+          2.0 * 3.141592653589793
+      ));
+      real absolute = x < 0.0 ? -x : x;
+      real level;
+      if (env.fe.two_bit) level = absolute >= 2.0 ? 3.0 : 1.0;
+      else begin
+        int magnitude = int'($floor(absolute / 2.0));
+        if (magnitude > 7) magnitude = 7;
+        level = real'(2 * magnitude + 1);
+      end
+      total += level * level * density * dx;
+    end
+    return total;
+  endfunction
+
+  function real table_power();
+    real total = 0.0;
+    for (int i = 0; i < 32; i++)
+    total += real'(env.model.store.cos_table[i] ** 2 + env.model.store.sin_table[i] ** 2);
+    return total / 32.0;
+  endfunction
+
+  // Threshold at one standard deviation of a noise-only decimated sum
+  task automatic set_snapshot_threshold(int decimation);
+    int threshold = int'($sqrt(level_variance() * table_power() * real'(decimation)));
+    env.write_reg(RegSnapThreshold, 32'(threshold));
+  endtask
+
+  // Lock is judged on the prompt power averaged over the last M dumps, in units of the
+  // noise-only prompt power E0 = 2 n sigma_w^2 (n samples a dump, sigma_w^2 the variance of one
+  // wiped component). Without a signal the mean is Gamma(M, 1/M), which exceeds 10 with
+  // probability below 1e-10 at M = 3 and 1e-7 at M = 2. A tracked signal at 48 dB-Hz gives
+  // about 1 + C/N0 T, which is 64 at T = 1 ms and 250 at 4 ms. A code error of half a chip at
+  // the handoff, which a 5 Hz DLL removes only slowly, costs 6 dB and quantization about 2 dB
+  // more, so the threshold is 10.
+  function void check_prompt_power(int channel, int count, longint unsigned dump_samples,
+                                   string what);
+    real e0 = 2.0 * real'(dump_samples) * level_variance() * table_power();
+    real mean = 0.0;
+    int  n = env.dumps.exists(channel) ? env.dumps[channel].size() : 0;
+    if (n < count) begin
+      $error("%s: channel %0d has %0d dumps, expected at least %0d", what, channel, n, count);
+      return;
+    end
+    for (int k = n - count; k < n; k++) mean += tap_power(env.dumps[channel][k], TAP_P) / e0;
+    mean /= real'(count);
+    $display("lock: %s channel %0d prompt power %.1f times the noise over %0d dumps", what,
+             channel, mean, count);
+    if (mean < 10.0)
+      $error(
+          "%s: channel %0d prompt power %.2f times the noise, 10 needed for lock",
+          what,
+          channel,
+          mean
+      );
+
+  endfunction
+
+  static function real absolute(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  function void trk_from_acq_args(output bit [31:0] args[6], input int channel, int descriptor,
+                                  int tag, int peak, int d1, int d2, int tcoh, int pll_bw,
+                                  int fll_bw, int dll_bw);
+    args = '{default: 0};
+    args[0] = {20'd0, 1'b1, 3'(descriptor), 2'd0, 6'(channel)};
+    args[1] = {3'd0, 5'(d2), 3'd0, 5'(d1), 16'd0};
+    args[2] = {14'd0, 2'(peak), 16'(tag)};
+    args[5] = common_word5(tcoh, pll_bw, fll_bw, dll_bw);
+  endfunction
+
+  // LATCH just after the start: the code phase before any loop update
+  task automatic check_latched_phase(int channel, ppy_tb_signal signal, bit [511:0] trk_ack,
+                                     string what);
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    int latches_before = env.latches.size();
+    longint unsigned limit;
+    while (env.fe.core_time < 1024 * (env.ack_start_block(
+        trk_ack
+    ) + 1) + 200)
+      @(posedge env.fe_vif.clk);
+    args = '{default: 0};
+    args[0] = 32'(1) << channel;
+    env.command(OP_LATCH, args, ACK_OK, ack, {what, " LATCH"});
+    limit = env.cycle + 60_000;
+    while (env.cycle < limit && env.latches.size() == latches_before) @(posedge env.core_vif.clk);
+    if (env.latches.size() == latches_before) begin
+      $error("%s: no LATCH record", what);
+      return;
+    end
+    begin
+      bit [511:0] latch = env.latches[$];
+      bit [63:0] code = record_beat(latch, 3);
+      real chips = real'(code[45:32]) + real'(code[31:0]) / TwoTo32;
+      real truth = signal.code_phase(env.fe.time_of(record_time(latch)));
+      $display("truth: %s latched chip %.3f at %0d, signal at %.3f", what, chips, record_time(latch
+               ), truth);
+      if (cyclic_distance(chips, truth, real'(signal.code.size())) > 0.5)
+        $error("%s: latched chip %.3f, the signal is at %.3f", what, chips, truth);
+    end
+  endtask
+
+  // An idle search pushed early in a block captures from the next block, which lets a test
+  // place a code-phase window before S0 is known
+  task automatic align_to_block(output longint unsigned start);
+    env.wait_block_offset(32, 320);
+    start = 1024 * (env.fe.core_time / 1024 + 1);
+    aligned_start = start;
+  endtask
+
+  function int chip_at(ppy_tb_signal signal, longint unsigned start);
+    return int'($floor(signal.code_phase(env.fe.time_of(start))));
+  endfunction
+
+  function bit [31:0] doppler_word(real hz);
+    return hz_to_word(hz);
+  endfunction
+
+  // A front-end reset leaves a gap block, which empties the result table and the snapshot
+  task automatic front_end_reset();
+    env.pulse_fe_reset(10 + rng.below(30));
+    table_entries.delete();
+    search.snap_valid = 0;
+  endtask
+
+  task automatic expect_snapshot_valid(bit valid, string what);
+    bit [31:0] data;
+    env.read_reg(RegStatus, data);
+    if (data[3] !== valid)
+      $error("%s: STATUS.SNAPSHOT_VALID is %0b, expected %0b", what, data[3], valid);
+  endtask
+
+  task automatic setup_search_bands();
+    setup_bands();
+    env.set_descriptor(DescL1ca, 40, MOD_BPSK, 0, L1ChipRate, L1caIf, L1Carrier);
+    env.set_descriptor(DescEmpty, 0, MOD_BPSK, 0, L1ChipRate, 0.0, L1Carrier);
+    env.set_descriptor(DescL1Narrow, 10, MOD_BPSK, 0, L1ChipRate, 0.0, L1Carrier);
+  endtask
+
+  virtual function void after_finish();
+    $display(
+        "search: %0d search records, %0d REC_ACQ checked against the model, %0d handoffs checked bit-exactly through the channel model, %0d not",
+        search_records, acq_checked, handoffs_exact, handoffs_unchecked);
+    foreach (launches[id])
+    if (!launches[id].acked)
+      $error("ACQ tag %0d (cmd %0d) never acknowledged", launches[id].cfg.tag, id);
+    else if (env.ack_status(launches[id].ack) == ACK_OK && !launches[id].have_record)
+      $error("ACQ tag %0d acknowledged OK and no REC_ACQ", launches[id].cfg.tag);
+  endfunction
+endclass
+
+// DR-2: 1,023-chip BPSK at an IF on a null of the decimator, fold 1, then TRK from the result
+class ppy_tb_test_acq_bpsk extends ppy_tb_search_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 8_000_000;
+  endfunction
+
+  task automatic body();
+    bit code[];
+    bit [31:0] args[6];
+    bit [31:0] data;
+    bit [511:0] ack;
+    ppy_tb_signal signal;
+    int id;
+    int channel = rng.below(env.num_channels);
+    real doppler = real'(rng.range(-1400, 1400));
+    start_search_reader();
+    setup_search_bands();
+    env.set_ctrl(0, 1);
+    env.write_reg(RegIrqMask, 32'h7f);
+    random_code(code, 1023);
+    env.load_code(11, code);
+    signal = make_signal(
+        code,
+        MOD_BPSK,
+        L1ChipRate,
+        L1Carrier,
+        L1caIf,
+        doppler,
+        48.0,
+        env.fe.core_time + 64'(rng.below(
+            40920))
+    );
+    env.fe.signals.push_back(signal);
+    set_snapshot_threshold(20);
+
+    // 7 bins of 500 Hz, every phase at 2 samples a chip
+    acq_args(args, 1, DescL1ca, 11, 1, 0, 1023, 1, 1, doppler_word(-1500.0), doppler_word(500.0),
+             7);
+    acq(args, ACK_OK, "ACQ 1,023 chips spc 2", id);
+    wait_acq_record(id, "ACQ 1,023 chips spc 2");
+    check_acq_truth(launches[id], signal, "BPSK fold 1", 1);
+    expect_snapshot_valid(1, "after a capture");
+    env.read_reg(RegIrqStatus, data);
+    if (!data[5]) $error("IRQ_STATUS.ACQ_DONE clear after a REC_ACQ");
+
+    // Handoff and lock
+    trk_from_acq_args(args, channel, DescL1ca, 1, 0, 4, 8, 1, 120, 40, 40);
+    env.command(OP_TRK, args, ACK_OK, ack, "TRK from tag 1 peak 0");
+    check_latched_phase(channel, signal, ack, "BPSK handoff");
+    wait_dumps(channel, 5, 4_000_000);
+    check_prompt_power(channel, 3, 1023 * 40, "BPSK from ACQ");
+  endtask
+endclass
+
+// DR-3: E1-like BOC(1,1) in sideband mode at spc 4, folded. Four codes share one snapshot, each
+// with its phase in another quarter, and each is searched with the snapshot reused.
+class ppy_tb_test_acq_fold extends ppy_tb_search_test;
+  int fold_code;
+
+  function new(ppy_tb_env test_env, int fold_selector);
+    super.new(test_env);
+    fold_code = fold_selector;
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 6_000_000;
+  endfunction
+
+  task automatic body();
+    bit codes[4][];
+    ppy_tb_signal signals[4];
+    bit [31:0] args[6];
+    bit [511:0] acks[4];
+    int ids[4];
+    real dopplers[4];
+    int fold = 1 << fold_code;
+    int folded_chips = 4092 / fold;
+    real step_hz = 125.0;
+    longint unsigned now;
+    start_search_reader();
+    setup_search_bands();
+    env.set_ctrl(1, 1);
+    for (int q = 0; q < 4; q++) begin
+      random_code(codes[q], 4092);
+      env.load_code(30 + 2 * q, codes[q]);
+    end
+
+    // Code epoch placed so the phase at the capture lies in quarter q
+    now = env.fe.core_time;
+    for (int q = 0; q < 4; q++) begin
+      longint unsigned capture_guess = 1024 * (now / 1024 + 6);
+      real chips = real'(q * 1023) + 40.0 + real'(rng.below(943));
+      longint unsigned epoch = capture_guess + 64'(int'((4092.0 - chips) * 40.0));
+      dopplers[q] = real'(rng.range(-2000, 2000));
+      signals[q] =
+          make_signal(codes[q], MOD_BOC11, L1ChipRate, L1Carrier, -2.3e6, dopplers[q], 47.0, epoch);
+      env.fe.signals.push_back(signals[q]);
+    end
+    set_snapshot_threshold(10);
+
+    // First ACQ captures, the others reuse; each window is 8 chips around the folded phase
+    while (env.fe.core_time < 1024 * (now / 1024 + 5) + 32) @(posedge env.fe_vif.clk);
+    for (int q = 0; q < 4; q++) begin
+      longint unsigned start = q == 0 ? 1024 * (now / 1024 + 6) : record_time(
+          launches[ids[0]].record
+      );
+      int folded = chip_at(signals[q], start) % folded_chips;
+      int window_start = (folded - 4 + folded_chips) % folded_chips;
+      real first_hz = step_hz * $floor(dopplers[q] / step_hz + 0.5) - step_hz;
+      acq_args(args, 100 + q, DescE1, 30 + 2 * q, 2, fold_code, 4092, 1, 1, doppler_word(first_hz),
+               doppler_word(step_hz), 3, 1, q != 0, 1, window_start, 8);
+      acq(args, ACK_OK, $sformatf("ACQ quarter %0d", q), ids[q]);
+      wait_acq_record(ids[q], $sformatf("ACQ quarter %0d", q));
+      if (q == 0 && record_time(launches[ids[0]].record) != start)
+        $display(
+            "search: capture started at %0d, the window was placed for %0d",
+            record_time(
+                launches[ids[0]].record
+            ),
+            start
+        );
+      check_acq_truth(launches[ids[q]], signals[q], $sformatf("fold %0d quarter %0d", fold, q));
+    end
+
+    // Handoff of all four. A dump-based lock check would need two more 4 ms periods (about
+    // four minutes of simulation), so the start phase is checked by LATCH instead, against a
+    // fold error of at least 1,023 chips. Lock after a handoff is checked on 1 ms codes.
+    for (int q = 0; q < 4 && q < env.num_channels; q++) begin
+      trk_from_acq_args(args, q, DescE1, 100 + q, 0, 4, 8, 1, 80, 0, 40);
+      env.command(OP_TRK, args, ACK_OK, acks[q], $sformatf("TRK from quarter %0d", q));
+    end
+    for (int q = 0; q < 4 && q < env.num_channels; q++)
+      check_latched_phase(q, signals[q], acks[q], $sformatf("fold %0d quarter %0d", fold, q));
+  endtask
+endclass
+
+// DR-5: Doppler half a step off a bin centre
+class ppy_tb_test_acq_bin_edge extends ppy_tb_search_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 8_000_000;
+  endfunction
+
+  task automatic body();
+    bit code[];
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    ppy_tb_signal signal;
+    int id;
+    int channel = rng.below(env.num_channels);
+    real step_hz = 500.0;
+    real first_hz = -1000.0 + 250.0 * real'(rng.range(-2, 2));
+    real doppler = first_hz + 1.5 * step_hz;
+    longint unsigned capture_guess;
+    int folded;
+    start_search_reader();
+    setup_search_bands();
+    env.set_ctrl(0, 1);
+    random_code(code, 1023);
+    env.load_code(12, code);
+    signal = make_signal(
+        code,
+        MOD_BPSK,
+        L1ChipRate,
+        L1Carrier,
+        L1caIf,
+        doppler,
+        46.0,
+        env.fe.core_time + 64'(rng.below(
+            40920))
+    );
+    env.fe.signals.push_back(signal);
+    set_snapshot_threshold(20);
+
+    // 16-chip window around the phase expected at the capture, four bins, 1 ms
+    align_to_block(capture_guess);
+    folded = chip_at(signal, capture_guess);
+    acq_args(args, 5, DescL1ca, 12, 1, 0, 1023, 1, 1, doppler_word(first_hz), doppler_word(step_hz),
+             4, 0, 0, 1, (folded - 8 + 1023) % 1023, 16);
+    acq(args, ACK_OK, "ACQ at a bin edge", id);
+    wait_acq_record(id, "ACQ at a bin edge");
+    check_acq_truth(launches[id], signal, "bin edge", 1);
+
+    trk_from_acq_args(args, channel, DescL1ca, 5, 0, 4, 8, 1, 120, 40, 40);
+    env.command(OP_TRK, args, ACK_OK, ack, "TRK from tag 5 peak 0");
+    check_latched_phase(channel, signal, ack, "bin-edge handoff");
+    wait_dumps(channel, 5, 4_000_000);
+    check_prompt_power(channel, 3, 1023 * 40, "bin edge");
+  endtask
+endclass
+
+// DR-1: TRK from_acq before and after the result record, and tags that left the table
+class ppy_tb_test_acq_tag extends ppy_tb_search_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 6_000_000;
+  endfunction
+
+  task automatic body();
+    bit code[];
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    ppy_tb_signal signal;
+    int id;
+    int reuse_ids[5];
+    int channel = rng.below(env.num_channels);
+    longint unsigned capture_guess;
+    int folded;
+    start_search_reader();
+    setup_search_bands();
+    env.set_ctrl(0, 1);
+    random_code(code, 1023);
+    env.load_code(13, code);
+    signal = make_signal(
+        code,
+        MOD_BPSK,
+        L1ChipRate,
+        L1Carrier,
+        L1caIf,
+        300.0,
+        48.0,
+        env.fe.core_time + 64'(rng.below(
+            40920))
+    );
+    env.fe.signals.push_back(signal);
+    set_snapshot_threshold(20);
+
+    align_to_block(capture_guess);
+    folded = chip_at(signal, capture_guess);
+    acq_args(args, 7, DescL1ca, 13, 1, 0, 1023, 1, 1, doppler_word(-250.0), doppler_word(500.0), 3,
+             0, 0, 1, (folded - 8 + 1023) % 1023, 16);
+    push_acq(args, id);
+
+    // Before the result: not found, whatever the search is doing
+    trk_from_acq_args(args, channel, DescL1ca, 7, 0, 4, 8, 1, 120, 40, 40);
+    env.command(OP_TRK, args, ACK_TAG_NOT_FOUND, ack, "TRK before the result");
+    wait_acq_ack(id, ACK_OK, "ACQ tag 7");
+    wait_acq_record(id, "ACQ tag 7");
+    check_acq_truth(launches[id], signal, "tag 7");
+
+    // A tag never used, and a peak index of a valid tag past the valid peaks
+    trk_from_acq_args(args, channel, DescL1ca, 77, 0, 4, 8, 1, 120, 40, 40);
+    env.command(OP_TRK, args, ACK_TAG_NOT_FOUND, ack, "TRK with an unknown tag");
+    for (int p = 0; p < 4; p++)
+      if (!launches[id].result.peaks[p].valid) begin
+        trk_from_acq_args(args, channel, DescL1ca, 7, p, 4, 8, 1, 120, 40, 40);
+        env.command(OP_TRK, args, ACK_TAG_NOT_FOUND, ack, "TRK of an invalid peak");
+        break;
+      end
+
+    // The descriptor must be the one the ACQ used
+    trk_from_acq_args(args, channel, DescL1Narrow, 7, 0, 4, 8, 1, 120, 40, 40);
+    env.command(OP_TRK, args, ACK_BAD_DESCRIPTOR, ack, "TRK from tag 7 with another descriptor");
+
+    // After the result: accepted
+    trk_from_acq_args(args, channel, DescL1ca, 7, 0, 4, 8, 1, 120, 40, 40);
+    env.command(OP_TRK, args, ACK_OK, ack, "TRK after the result");
+    check_latched_phase(channel, signal, ack, "tag 7 handoff");
+
+    // Four more results on the same snapshot push tag 7 out of the table
+    for (int n = 0; n < 4; n++) begin
+      acq_args(args, 8 + n, DescL1ca, 13, 1, 0, 1023, 1, 1, doppler_word(-250.0), doppler_word(500.0
+               ), 1, 0, 1, 1, (folded - 2 + 2 * n + 1023) % 1023, 8);
+      acq(args, ACK_OK, $sformatf("ACQ tag %0d with reuse", 8 + n), reuse_ids[n]);
+      wait_acq_record(reuse_ids[n], $sformatf("ACQ tag %0d", 8 + n));
+    end
+    trk_from_acq_args(args, (channel + 1) % env.num_channels, DescL1ca, 7, 0, 4, 8, 1, 120, 40, 40);
+    env.command(OP_TRK, args, ACK_TAG_NOT_FOUND, ack, "TRK of a tag pushed out of the table");
+    trk_from_acq_args(args, (channel + 1) % env.num_channels, DescL1ca, 11, 0, 4, 8, 1, 120, 40,
+                      40);
+    env.command(OP_TRK, args, ACK_OK, ack, "TRK of the newest tag");
+
+    // A second result under tag 8 hides the first
+    acq_args(args, 8, DescL1ca, 13, 1, 0, 1023, 1, 1, doppler_word(250.0), doppler_word(500.0), 1,
+             0, 1, 1, (folded - 6 + 1023) % 1023, 12);
+    acq(args, ACK_OK, "second ACQ with tag 8", reuse_ids[4]);
+    wait_acq_record(reuse_ids[4], "second ACQ with tag 8");
+    trk_from_acq_args(args, (channel + 2) % env.num_channels, DescL1ca, 8, 0, 4, 8, 1, 120, 40, 40);
+    env.command(OP_TRK, args, ACK_OK, ack, "TRK from the newer tag 8");
+    wait_dumps(channel, 4, 3_000_000);
+    check_prompt_power(channel, 2, 1023 * 40, "tag 7");
+  endtask
+endclass
+
+// DR-6: more ACQs than the queue holds, with a TRK and an ABORT behind them
+class ppy_tb_test_acq_burst extends ppy_tb_search_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 4_000_000;
+  endfunction
+
+  task automatic body();
+    bit code[];
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    bit [511:0] trk_ack;
+    bit [31:0] data;
+    ppy_tb_signal signal;
+    int ids[8];
+    int trk_id, abort_id, reuse_id;
+    longint unsigned start;
+    int accepted = 0;
+    int busy = 0;
+    start_search_reader();
+    setup_search_bands();
+    env.set_ctrl(0, 1);
+    random_code(code, 1023);
+    env.load_code(14, code);
+    signal = make_signal(
+        code,
+        MOD_BPSK,
+        L1ChipRate,
+        L1Carrier,
+        L1caIf,
+        0.0,
+        48.0,
+        env.fe.core_time + 64'(rng.below(
+            40920))
+    );
+    env.fe.signals.push_back(signal);
+    set_snapshot_threshold(20);
+
+    // Each search captures 4 ms, so the first is still capturing when the ABORT arrives
+    for (int n = 0; n < 8; n++) begin
+      acq_args(args, 20 + n, DescL1ca, 14, 0, 0, 1023, 4, 1, doppler_word(-500.0), doppler_word(
+               500.0), 3);
+      push_acq(args, ids[n]);
+    end
+    args = '{default: 0};
+    env.trk_args(args, 0, DescFixed, short_signal(code, env.fe.core_time + 4000, 0.0), 14, 2, 4, 1,
+                 120, 40, 8, env.fe.core_time - 1);
+    env.push(OP_TRK, args, trk_id);
+    args = '{default: 0};
+    env.push(OP_ABORT, args, abort_id);
+
+    env.wait_ack(trk_id, trk_ack);
+    env.wait_ack(abort_id, ack);
+    if (env.ack_status(trk_ack) != ACK_OK)
+      $error("TRK behind the burst: %s", status_name(env.ack_status(trk_ack)));
+    else env.running[0] = 1;
+    foreach (ids[n]) begin
+      bit [511:0] acq_ack;
+      env.wait_ack(ids[n], acq_ack, 500_000);
+    end
+
+    // One search running and four queued, the rest busy
+    foreach (ids[n]) begin
+      int status = launches[ids[n]].acked ? env.ack_status(launches[ids[n]].ack) : -1;
+      if (status == ACK_BUSY) busy++;
+      else accepted++;
+      if (n < 5 && status != ACK_ABORTED)
+        $error(
+            "ACQ %0d of the burst: %s, expected ABORTED (one capturing and four queued)",
+            n,
+            status < 0 ? "no ACK" : status_name(
+                status
+            )
+        );
+      if (n >= 5 && status != ACK_BUSY)
+        $error(
+            "ACQ %0d of the burst: %s, expected BUSY",
+            n,
+            status < 0 ? "no ACK" : status_name(
+                status
+            )
+        );
+    end
+    $display("burst: %0d ACQs held, %0d busy", accepted, busy);
+    env.read_reg(RegIrqStatus, data);
+    if (!data[IrqCmdRejected]) $error("IRQ_STATUS.CMD_REJECTED clear after BUSY and ABORTED ACQs");
+
+    // The TRK did not wait for the capture
+    start = launches[ids[0]].push_time;
+    if (record_time(trk_ack) > start + 4 * 40920)
+      $error(
+          "TRK behind the burst acknowledged at %0d, after the first capture could end",
+          record_time(
+              trk_ack
+          )
+      );
+
+    // ABORT first, then the queued ACQs in order, then the capturing one
+    if (launches[ids[0]].acked && launches[ids[4]].acked) begin
+      int unsigned abort_seq = record_seq(ack);
+      int unsigned previous = abort_seq;
+      for (int n = 1; n <= 4; n++) begin
+        int unsigned seq = record_seq(launches[ids[n]].ack);
+        if (seq <= previous)
+          $error("ABORTED ACK of queued ACQ %0d has sequence %0d, not after %0d", n, seq, previous);
+        previous = seq;
+      end
+      if (record_seq(launches[ids[0]].ack) <= previous)
+        $error(
+            "ABORTED ACK of the capturing ACQ has sequence %0d, not after the queued ones",
+            record_seq(
+                launches[ids[0]].ack
+            )
+        );
+    end
+
+    // The capture had started, so the snapshot is gone
+    expect_snapshot_valid(0, "after ABORT during capture");
+    acq_args(args, 29, DescL1ca, 14, 0, 0, 1023, 4, 1, doppler_word(-500.0), doppler_word(500.0), 3,
+             0, 1);
+    acq(args, ACK_BAD_STATE, "ACQ with reuse after the ABORT", reuse_id);
+    env.core_cycles(20_000);
+  endtask
+endclass
+
+// DR-9: front-end reset in the middle of a capture
+class ppy_tb_test_acq_fe_reset extends ppy_tb_search_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 6_000_000;
+  endfunction
+
+  task automatic body();
+    bit code[];
+    bit [31:0] args[6];
+    ppy_tb_signal signal;
+    int id, reuse_id, fresh_id, passes_id;
+    bit [511:0] ack;
+    longint unsigned capture_guess;
+    int folded;
+    start_search_reader();
+    setup_search_bands();
+    env.set_ctrl(0, 1);
+    random_code(code, 1023);
+    env.load_code(15, code);
+    signal = make_signal(
+        code,
+        MOD_BPSK,
+        L1ChipRate,
+        L1Carrier,
+        L1caIf,
+        -700.0,
+        48.0,
+        env.fe.core_time + 64'(rng.below(
+            40920))
+    );
+    env.fe.signals.push_back(signal);
+    set_snapshot_threshold(20);
+
+    // 2 ms capture, reset about half way
+    acq_args(args, 30, DescL1ca, 15, 1, 0, 1023, 2, 1, doppler_word(-1000.0), doppler_word(500.0),
+             3);
+    push_acq(args, id);
+    env.wait_samples(40920 + rng.below(20000));
+    front_end_reset();
+    wait_acq_ack(id, ACK_CAPTURE_ERROR, "ACQ with a front-end reset in its capture");
+    env.core_cycles(100);
+    expect_snapshot_valid(0, "after the capture error");
+
+    acq_args(args, 31, DescL1ca, 15, 1, 0, 1023, 2, 1, doppler_word(-1000.0), doppler_word(500.0),
+             3, 0, 1);
+    acq(args, ACK_BAD_STATE, "ACQ with reuse after the capture error", reuse_id);
+
+    // A fresh capture works, checked against the model and the signal
+    align_to_block(capture_guess);
+    folded = chip_at(signal, capture_guess);
+    acq_args(args, 32, DescL1ca, 15, 1, 0, 1023, 2, 1, doppler_word(-1000.0), doppler_word(500.0),
+             3, 0, 0, 1, (folded - 8 + 1023) % 1023, 16);
+    acq(args, ACK_OK, "fresh ACQ after the reset", fresh_id);
+    wait_acq_record(fresh_id, "fresh ACQ after the reset");
+    check_acq_truth(launches[fresh_id], signal, "after the front-end reset");
+    expect_snapshot_valid(1, "after the fresh capture");
+
+    // A front-end reset leaves a gap block, which ends a search in its passes with the gap flag
+    // and takes the snapshot and the result table with it
+    acq_args(args, 33, DescL1ca, 15, 1, 0, 1023, 1, 1, doppler_word(-3000.0), doppler_word(250.0),
+             24);
+    acq(args, ACK_OK, "ACQ with a front-end reset in its passes", passes_id);
+    env.core_cycles(30_000);
+    front_end_reset();
+    wait_acq_record(passes_id, "ACQ with a front-end reset in its passes", 400_000);
+    if (launches[passes_id].have_record) begin
+      int flags = record_flags(launches[passes_id].record);
+      if (!flags[FLAG_TRUNCATED] || !flags[FLAG_GAP])
+        $error(
+            "REC_ACQ of the search stopped by the gap: flags %h, truncated and gap expected", flags
+        );
+    end
+    expect_snapshot_valid(0, "after the gap");
+    trk_from_acq_args(args, 0, DescL1ca, 32, 0, 4, 8, 1, 120, 40, 40);
+    env.command(OP_TRK, args, ACK_TAG_NOT_FOUND, ack, "TRK from a result before the gap");
+  endtask
+endclass
+
+// ABORT while a new capture overwrites a valid snapshot, and ABORT during the passes
+class ppy_tb_test_acq_abort_capture extends ppy_tb_search_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 8_000_000;
+  endfunction
+
+  task automatic body();
+    bit code[];
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    ppy_tb_signal signal;
+    int first_id, second_id, reuse_id, passes_id;
+    int channel = rng.below(env.num_channels);
+    longint unsigned capture_guess;
+    int folded;
+    start_search_reader();
+    setup_search_bands();
+    env.set_ctrl(0, 1);
+    random_code(code, 1023);
+    env.load_code(16, code);
+    signal = make_signal(
+        code,
+        MOD_BPSK,
+        L1ChipRate,
+        L1Carrier,
+        L1caIf,
+        900.0,
+        48.0,
+        env.fe.core_time + 64'(rng.below(
+            40920))
+    );
+    env.fe.signals.push_back(signal);
+    set_snapshot_threshold(20);
+
+    // A valid snapshot and result first
+    align_to_block(capture_guess);
+    folded = chip_at(signal, capture_guess);
+    acq_args(args, 40, DescL1ca, 16, 1, 0, 1023, 2, 1, doppler_word(500.0), doppler_word(500.0), 3,
+             0, 0, 1, (folded - 8 + 1023) % 1023, 16);
+    acq(args, ACK_OK, "first ACQ", first_id);
+    wait_acq_record(first_id, "first ACQ");
+    expect_snapshot_valid(1, "after the first capture");
+
+    // A second capture overwrites it and is aborted part way
+    acq_args(args, 41, DescL1ca, 16, 1, 0, 1023, 2, 1, doppler_word(500.0), doppler_word(500.0), 3);
+    push_acq(args, second_id);
+    env.wait_samples(2048 + 20460 + rng.below(30000));
+    args = '{default: 0};
+    env.command(OP_ABORT, args, ACK_OK, ack, "ABORT during the overwrite");
+    wait_acq_ack(second_id, ACK_ABORTED, "ACQ aborted in its capture");
+    expect_snapshot_valid(0, "after ABORT during the overwrite");
+    acq_args(args, 42, DescL1ca, 16, 1, 0, 1023, 2, 1, doppler_word(500.0), doppler_word(500.0), 3,
+             0, 1);
+    acq(args, ACK_BAD_STATE, "ACQ with reuse after the ABORT", reuse_id);
+
+    // The earlier result is still in the table
+    trk_from_acq_args(args, channel, DescL1ca, 40, 0, 4, 8, 1, 120, 40, 40);
+    env.command(OP_TRK, args, ACK_OK, ack, "TRK from the result before the ABORT");
+
+    // ABORT after the capture ended: a truncated record that leaves no result
+    acq_args(args, 43, DescL1ca, 16, 1, 0, 1023, 1, 1, doppler_word(-3000.0), doppler_word(250.0),
+             24);
+    acq(args, ACK_OK, "ACQ stopped in its passes", passes_id);
+    env.core_cycles(50_000);
+    args = '{default: 0};
+    env.write_reg(RegIrqStatus, 32'h20);
+    env.command(OP_ABORT, args, ACK_OK, ack, "ABORT during the passes");
+    wait_acq_record(passes_id, "ACQ stopped in its passes", 200_000);
+    if (launches[passes_id].have_record) begin
+      int flags = record_flags(launches[passes_id].record);
+      bit [31:0] irq_status;
+      if (!flags[FLAG_TRUNCATED])
+        $error("REC_ACQ of the ACQ stopped in its passes is not truncated");
+      env.read_reg(RegIrqStatus, irq_status);
+      if (!irq_status[5])
+        $error("IRQ_STATUS.ACQ_DONE clear after the REC_ACQ of an aborted search");
+    end
+    trk_from_acq_args(args, (channel + 1) % env.num_channels, DescL1ca, 43, 0, 4, 8, 1, 120, 40,
+                      40);
+    env.command(OP_TRK, args, ACK_TAG_NOT_FOUND, ack, "TRK from the truncated search");
+  endtask
+endclass
+
+// Every ACQ field check with its status, then a search through a window that wraps
+class ppy_tb_test_acq_fields extends ppy_tb_search_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 5_000_000;
+  endfunction
+
+
+  task automatic body();
+    bit code[];
+    bit [31:0] args[6];
+    bit [31:0] base[6];
+    bit [511:0] ack;
+    ppy_tb_signal signal;
+    int id;
+    int tag = 50;
+    int window_start;
+    longint unsigned capture_guess;
+    start_search_reader();
+    setup_search_bands();
+    env.set_ctrl(0, 1);
+    random_code(code, 1023);
+    env.load_code(17, code);
+    signal = make_signal(
+        code,
+        MOD_BPSK,
+        L1ChipRate,
+        L1Carrier,
+        L1caIf,
+        -200.0,
+        48.0,
+        env.fe.core_time + 64'(rng.below(
+            40920))
+    );
+    env.fe.signals.push_back(signal);
+    set_snapshot_threshold(20);
+
+    // A valid base that each case breaks in one field
+    acq_args(base, 0, DescL1ca, 17, 1, 0, 1023, 1, 1, doppler_word(-500.0), doppler_word(500.0), 3);
+
+    // Descriptor
+    args = base;
+    args[0][18:16] = DescEmpty;
+    args[0][15:0] = tag++;
+    reject(args, "samples per chip 0");
+    args = base;
+    args[0][18:16] = DescL1Narrow;
+    args[0][29:28] = 2;
+    args[0][15:0] = tag++;
+    reject(args, "samples per chip not a multiple of spc");
+    args = base;
+    args[0][18:16] = DescEmpty;
+    args[1][13:0] = 0;
+    args[0][15:0] = tag++;
+    reject(args, "descriptor and code both bad, descriptor first");
+
+    // Code
+    args = base;
+    args[1][13:0] = 0;
+    args[0][15:0] = tag++;
+    reject(args, "length 0");
+    args = base;
+    args[0][27:20] = 255;
+    args[1][13:0] = 2049;
+    args[0][15:0] = tag++;
+    reject(args, "code past the end of the table");
+
+    // Search fields
+    args = base;
+    args[0][31:30] = 3;
+    args[0][15:0] = tag++;
+    reject(args, "fold code 3");
+    args = base;
+    args[0][31:30] = 1;
+    args[0][15:0] = tag++;
+    reject(args, "fold 2 of an odd length");
+    args = base;
+    args[4][7:0] = 0;
+    args[0][15:0] = tag++;
+    reject(args, "no bin_count");
+    args = base;
+    args[1][23:16] = 0;
+    args[0][15:0] = tag++;
+    reject(args, "nnc 0");
+    args = base;
+    args[4][8] = 1;
+    args[0][15:0] = tag++;
+    reject(args, "sideband at spc 2");
+    args = base;
+    args[4][10] = 1;
+    args[5] = {2'd0, 14'd10, 2'd0, 14'd1023};
+    args[0][15:0] = tag++;
+    reject(args, "window start at len");
+    args = base;
+    args[4][10] = 1;
+    args[5] = {2'd0, 14'd0, 2'd0, 14'd100};
+    args[0][15:0] = tag++;
+    reject(args, "window length 0");
+    args = base;
+    args[0][31:30] = 2;
+    args[1][13:0] = 1020;
+    args[4][10] = 1;
+    args[5] = {2'd0, 14'd256, 2'd0, 14'd0};
+    args[0][15:0] = tag++;
+    reject(args, "window longer than len / fold");
+    args = base;
+    args[4][7:0] = 0;
+    args[1][31:24] = 0;
+    args[0][15:0] = tag++;
+    reject(args, "bin_count and tcoh both bad, bin_count first");
+
+    // Coherent length
+    args = base;
+    args[1][31:24] = 0;
+    args[0][15:0] = tag++;
+    reject(args, "tcoh 0");
+    args = base;
+    args[1][13:0] = (env.num_lanes + 63) / 2;
+    args[0][15:0] = tag++;
+    reject(args, "T one below NL + 64");
+
+    // Snapshot size
+    args = base;
+    args[1][23:16] = 129;
+    args[0][15:0] = tag++;
+    reject(args, "N above 262,144");
+
+    // T exactly NL + 64 is accepted and runs
+    args = base;
+    args[0][29:28] = 0;
+    args[1][13:0] = (env.num_lanes + 64);
+    args[1][31:24] = 1;
+    args[1][23:16] = 1;
+    args[4][7:0] = 1;
+    args[0][15:0] = tag++;
+    acq(args, ACK_OK, "T exactly NL + 64", id);
+    wait_acq_record(id, "T exactly NL + 64");
+
+    // ABORT with nothing to stop
+    args = '{default: 0};
+    env.command(OP_ABORT, args, ACK_OK, ack, "ABORT with the search idle");
+
+    // Window from near the end of the code, wrapping to its start
+    align_to_block(capture_guess);
+    window_start = (chip_at(signal, capture_guess) + 1023 - 10) % 1023;
+    args = base;
+    args[4][10] = 1;
+    args[5] = {2'd0, 14'd20, 2'd0, 14'(window_start)};
+    args[0][15:0] = tag++;
+    acq(args, ACK_OK, "ACQ through a window", id);
+    wait_acq_record(id, "ACQ through a window");
+    check_acq_truth(launches[id], signal, "window");
+    args = base;
+    args[4][10] = 1;
+    args[4][9] = 1;
+    args[5] = {2'd0, 14'd20, 2'd0, 14'd1013};
+    args[0][15:0] = tag++;
+    acq(args, ACK_OK, "ACQ through a window across the wrap, reused", id);
+    wait_acq_record(id, "ACQ through a window across the wrap");
+
+    // Reuse needs the same D and N
+    args = base;
+    args[4][9] = 1;
+    args[1][23:16] = 2;
+    args[0][15:0] = tag++;
+    acq(args, ACK_BAD_STATE, "reuse with another N", id);
+    args = base;
+    args[4][9] = 1;
+    args[0][29:28] = 0;
+    args[1][13:0] = 1023;
+    args[1][31:24] = 2;
+    args[0][15:0] = tag++;
+    acq(args, ACK_BAD_STATE, "reuse with another D and the same N", id);
+
+    // A reuse queued behind a capture takes the new snapshot when it starts
+    begin
+      int capture_id, reuse_id;
+      args = base;
+      args[4][10] = 1;
+      args[5] = {2'd0, 14'd8, 2'd0, 14'd500};
+      args[0][15:0] = tag++;
+      push_acq(args, capture_id);
+      args[4][9] = 1;
+      args[5] = {2'd0, 14'd8, 2'd0, 14'd600};
+      args[0][15:0] = tag++;
+      push_acq(args, reuse_id);
+      wait_acq_ack(capture_id, ACK_OK, "capture ahead of a queued reuse");
+      wait_acq_ack(reuse_id, ACK_OK, "reuse queued behind a capture");
+      wait_acq_record(reuse_id, "reuse queued behind a capture");
+      if (launches[capture_id].have_record && launches[reuse_id].have_record && record_time(
+              launches[reuse_id].record
+          ) != record_time(
+              launches[capture_id].record
+          ))
+        $error(
+            "queued reuse searched the snapshot from %0d, the capture ahead of it was from %0d",
+            record_time(
+                launches[reuse_id].record
+            ),
+            record_time(
+                launches[capture_id].record
+            )
+        );
+    end
+  endtask
+endclass
+
+// Handoff at 1 sample a chip with the signal 0.3 chip into a chip at S0. The lane whose replica
+// chips match the snapshot best starts 0.3 chip before the signal, and the handoff moves it back
+// another half snapshot sample, so the handoff lands about 0.8 chip early.
+class ppy_tb_test_acq_handoff_spc1 extends ppy_tb_search_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 8_000_000;
+  endfunction
+
+  task automatic body();
+    bit code[];
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    ppy_tb_signal signal;
+    int id;
+    int channel = rng.below(env.num_channels);
+    int chip = 100 + rng.below(800);
+    longint unsigned capture_guess;
+    start_search_reader();
+    setup_search_bands();
+    env.set_ctrl(0, 1);
+    random_code(code, 1023);
+    env.load_code(18, code);
+    set_snapshot_threshold(40);
+
+    align_to_block(capture_guess);
+    signal = make_signal(
+        code,
+        MOD_BPSK,
+        L1ChipRate,
+        L1Carrier,
+        L1caIf,
+        0.0,
+        48.0,
+        capture_guess - 64'(40 * chip + 12)
+    );
+    env.fe.signals.push_back(signal);
+    acq_args(args, 60, DescL1ca, 18, 0, 0, 1023, 1, 1, doppler_word(-500.0), doppler_word(500.0), 3,
+             0, 0, 1, chip - 8, 16);
+    acq(args, ACK_OK, "ACQ at 1 sample a chip", id);
+    wait_acq_record(id, "ACQ at 1 sample a chip");
+    check_acq_truth(launches[id], signal, "handoff at spc 1", 1);
+
+    trk_from_acq_args(args, channel, DescL1ca, 60, 0, 4, 8, 1, 120, 40, 40);
+    env.command(OP_TRK, args, ACK_OK, ack, "TRK from tag 60 peak 0");
+    check_latched_phase(channel, signal, ack, "spc 1 handoff");
+    wait_dumps(channel, 5, 4_000_000);
+    check_prompt_power(channel, 3, 1023 * 40, "spc 1 handoff");
+  endtask
+endclass
+
+// spc code 3 names no spc, so the multiple-of-spc test of the descriptor cannot apply to it
+// and the search-field check answers it with BAD_SEARCH
+class ppy_tb_test_acq_spc_code3 extends ppy_tb_search_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task automatic body();
+    bit [31:0] args[6];
+    start_search_reader();
+    setup_search_bands();
+    acq_args(args, 90, DescL1ca, 17, 3, 0, 1023, 1, 1, doppler_word(-500.0), doppler_word(500.0),
+             3);
+    reject(args, "spc code 3 with 40 samples a chip");
+    acq_args(args, 91, DescE1, 17, 3, 0, 1023, 1, 1, doppler_word(-500.0), doppler_word(500.0), 3);
+    reject(args, "spc code 3 with 40 samples a chip, BOC");
+  endtask
+endclass
+
+// Returns the search test of that name, or null when there is none
+function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
+  ppy_tb_test_acq_bpsk acq_bpsk;
+  ppy_tb_test_acq_fold acq_fold;
+  ppy_tb_test_acq_bin_edge acq_bin_edge;
+  ppy_tb_test_acq_tag acq_tag;
+  ppy_tb_test_acq_burst acq_burst;
+  ppy_tb_test_acq_fe_reset acq_fe_reset;
+  ppy_tb_test_acq_abort_capture acq_abort_capture;
+  ppy_tb_test_acq_fields acq_fields;
+  ppy_tb_test_acq_spc_code3 acq_spc_code3;
+  ppy_tb_test_acq_handoff_spc1 acq_handoff_spc1;
+  case (name)
+    "acq_bpsk": begin
+      acq_bpsk = new(env);
+      return acq_bpsk;
+    end
+    "acq_fold2": begin
+      acq_fold = new(env, 1);
+      return acq_fold;
+    end
+    "acq_fold4": begin
+      acq_fold = new(env, 2);
+      return acq_fold;
+    end
+    "acq_bin_edge": begin
+      acq_bin_edge = new(env);
+      return acq_bin_edge;
+    end
+    "acq_tag": begin
+      acq_tag = new(env);
+      return acq_tag;
+    end
+    "acq_burst": begin
+      acq_burst = new(env);
+      return acq_burst;
+    end
+    "acq_fe_reset": begin
+      acq_fe_reset = new(env);
+      return acq_fe_reset;
+    end
+    "acq_abort_capture": begin
+      acq_abort_capture = new(env);
+      return acq_abort_capture;
+    end
+    "acq_fields": begin
+      acq_fields = new(env);
+      return acq_fields;
+    end
+    "acq_spc_code3": begin
+      acq_spc_code3 = new(env);
+      return acq_spc_code3;
+    end
+    "acq_handoff_spc1": begin
+      acq_handoff_spc1 = new(env);
+      return acq_handoff_spc1;
+    end
+    default: return null;
+  endcase
+endfunction
