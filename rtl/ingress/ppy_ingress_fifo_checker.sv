@@ -8,6 +8,9 @@ module ppy_ingress_fifo_checker
 (
     input logic                  fe_clk,
     input logic                  core_clk,
+    input logic                  fe_rst_n,
+    input logic                  fe_valid,
+    input logic                  pending_gap,
     input logic                  write_rst_n,
     input logic                  read_rst_n,
     input logic                  write_en,
@@ -16,6 +19,7 @@ module ppy_ingress_fifo_checker
     input logic                  empty,
     input logic [FIFO_PTR_W-1:0] write_bin,
     input logic [FIFO_PTR_W-1:0] write_gray,
+    input logic [FIFO_PTR_W-1:0] read_bin,
     input logic [FIFO_PTR_W-1:0] read_gray,
     input logic [FIFO_PTR_W-1:0] read_gray_fe,
     input logic [FIFO_PTR_W-1:0] write_gray_core
@@ -63,11 +67,42 @@ module ppy_ingress_fifo_checker
       write_gray_core ^ $past(write_gray_core)
   ) <= 1);
 
+  // No slot written over before it is read, none read before it is written
+  fifo_write_to_free_slot :
+  assert property (@(posedge fe_clk) disable iff (!write_rst_n)
+      write_en |-> FIFO_PTR_W'(write_bin - read_bin) < FIFO_PTR_W'(FIFO_DEPTH));
+
+  fifo_read_of_written_slot :
+  assert property (@(posedge core_clk) disable iff (!read_rst_n) read_en |-> write_bin != read_bin);
+
+  // A sample offered and not stored marks the next stored one. A sample lost
+  // while the write side is held in reset carries no mark, so the check skips
+  // the first store after such a loss.
+  logic gap_expected_q;
+  logic unmarked_loss_q;
+
+  always_ff @(posedge fe_clk or negedge fe_rst_n) begin
+    if (!fe_rst_n) begin
+      gap_expected_q  <= 1'b0;
+      unmarked_loss_q <= 1'b0;
+    end else if (fe_valid) begin
+      gap_expected_q  <= !(write_en && write_rst_n);
+      unmarked_loss_q <= write_en && !write_rst_n;
+    end
+  end
+
+  fifo_gap_marked :
+  assert property (@(posedge fe_clk) disable iff (!write_rst_n)
+      write_en && !unmarked_loss_q |-> pending_gap == gap_expected_q);
+
 endmodule
 
 bind ppy_ingress_fifo ppy_ingress_fifo_checker u_fifo_checker (
     .fe_clk         (fe_clk),
     .core_clk       (core_clk),
+    .fe_rst_n       (fe_rst_n),
+    .fe_valid       (fe_valid),
+    .pending_gap    (pending_gap),
     .write_rst_n    (write_rst_n),
     .read_rst_n     (read_rst_n),
     .write_en       (write_en),
@@ -76,6 +111,7 @@ bind ppy_ingress_fifo ppy_ingress_fifo_checker u_fifo_checker (
     .empty          (empty),
     .write_bin      (write_bin),
     .write_gray     (write_gray),
+    .read_bin       (read_bin),
     .read_gray      (read_gray),
     .read_gray_fe   (read_gray_fe),
     .write_gray_core(write_gray_core)

@@ -15,6 +15,8 @@ module ppy_loops_checker
 
     input logic        corr_loops_dump_valid,
     input logic        loops_corr_dump_ready,
+    input dump_t       corr_loops_dump,
+    input dump_t       fifo_read_data,
     input logic        loops_mgr_update_valid,
     input logic        mgr_loops_update_ready,
     input nco_update_t loops_mgr_update,
@@ -47,6 +49,31 @@ module ppy_loops_checker
                    dump_level <= (SLOT_W + 1)'(NUM_CHANNELS));
 
   assert property (@(posedge core_clk) disable iff (!core_rst_n) dump_pop |-> dump_level != '0);
+
+  // Dumps leave the FIFO once and in order, read data one clock after the pop
+  dump_t dump_model[$];
+  dump_t dump_expected_q;
+  logic dump_check_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      dump_model.delete();
+      dump_expected_q <= '0;
+      dump_check_q    <= 1'b0;
+    end else begin
+      dump_check_q <= dump_pop && dump_model.size() != 0;
+      if (dump_pop && dump_model.size() != 0) dump_expected_q <= dump_model.pop_front();
+      if (dump_push) dump_model.push_back(corr_loops_dump);
+    end
+  end
+
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   dump_check_q |-> fifo_read_data == dump_expected_q)
+  else $error("loops: dump read out of order or changed");
+
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   32'(dump_level) == 32'(dump_model.size()))
+  else $error("loops: dump level does not match the dumps held");
 
   // Output buffers
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -1,0 +1,90 @@
+#!/usr/bin/env bash
+# Runs the top-level tests and the search and sync unit tests on the coverage
+# builds, merges their data and prints the RTL coverage report.
+set -u
+cases=$1
+build=${COV_BUILD:?}
+jobs=${COV_JOBS:-4}
+known=dv/tests/cases/known_failures.txt
+data=$build/data
+logs=$build/logs
+rm -rf "$data" "$logs"
+mkdir -p "$data" "$logs"
+
+# One line a run: name, directory to run in, then the command
+{
+  awk '!/^#/ && NF {
+    printf "tb-%s %s/%s/Vppy_tb_top +seed=%s +verilator+seed+%s +verilator+rand+reset+2", $1, build, $2, $3, $3
+    for (k = 4; k <= NF; k++) printf " %s", $k
+    printf "\n"
+  }' build="$build" "$cases"
+  echo "search $build/search/Vtb_search +verilator+rand+reset+2 +verilator+seed+1 +dir=$build/search"
+  for seed in 1 2; do
+    echo "sec_sync_random_seed$seed $build/sec_sync/Vtb_sec_sync +verilator+rand+reset+2 +verilator+seed+$seed +test=random +rounds=20"
+  done
+  echo "sec_sync_corners $build/sec_sync/Vtb_sec_sync +verilator+rand+reset+2 +verilator+seed+3 +test=corners"
+} >"$build/runs.txt"
+
+# The search unit test reads its stimulus and expected results from the reference
+python3 dv/unit/search/search_ref.py gen "$build/search" 64 >"$logs/search_ref_gen.log" 2>&1 ||
+  { echo "coverage: search reference generation failed"; exit 1; }
+
+# The search testbench prints no count of its own, so its log is checked
+# against the reference, which prints the count.
+run_one() {
+  local name=$1
+  shift
+  local log=$logs/$name.log
+  timeout "${TEST_TIMEOUT:-1800}" "$@" +verilator+coverage+file+"$data/$name.dat" >"$log" 2>&1
+  local code=$?
+  if [[ $name == search && $code -eq 0 ]]; then
+    python3 dv/unit/search/search_ref.py check "$search_dir" >>"$log" 2>&1 || code=1
+  fi
+  if [[ $code -eq 0 ]] &&
+    grep -Eq '^[A-Za-z]*:? *[1-9][0-9]* passed, 0 failed' "$log" &&
+    ! grep -Eq 'passed, [1-9][0-9]* failed' "$log"; then
+    echo pass >"$logs/$name.status"
+  else
+    echo fail >"$logs/$name.status"
+  fi
+}
+export -f run_one
+search_dir=$build/search
+export data logs search_dir
+
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$build/runs.txt"
+
+status=0
+top=()
+unit=()
+while read -r name _; do
+  result=$(cat "$logs/$name.status" 2>/dev/null || echo fail)
+  if [[ $result == pass && -s $data/$name.dat ]]; then
+    if [[ $name == tb-* ]]; then top+=("$data/$name.dat"); else unit+=("$data/$name.dat"); fi
+    echo "PASS $name"
+  elif grep -qx "$name" "$known" 2>/dev/null; then
+    echo "KNOWN FAILURE $name (not merged, log in $logs/$name.log)"
+  else
+    echo "FAIL $name (log in $logs/$name.log)"
+    status=1
+  fi
+done <"$build/runs.txt"
+
+if ((${#top[@]} == 0 || ${#unit[@]} == 0)); then
+  echo "coverage: no passing top-level or unit run to merge"
+  exit 1
+fi
+merge() {
+  verilator_coverage --write "$build/$1.dat" "${@:2}" >>"$logs/merge.log" 2>&1 &&
+    verilator_coverage --write-info "$build/$1.info" "$build/$1.dat" >>"$logs/merge.log" 2>&1
+}
+: >"$logs/merge.log"
+merge top "${top[@]}" && merge unit "${unit[@]}" ||
+  { echo "coverage: merge failed (log in $logs/merge.log)"; exit 1; }
+
+# Unit test data counts only for the search and secondary sync files
+python3 dv/coverage/coverage_report.py "$build/top.info" \
+  --unit-info "$build/unit.info" --unit-dirs rtl/search rtl/sec_sync \
+  --exclusions dv/coverage/exclusions.txt \
+  --sources "$build"/{small,full,search,sec_sync}/obj/*__ver.d || status=1
+exit $status
