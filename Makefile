@@ -17,22 +17,11 @@ LINT_BUILDS := full small
 VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
 	--x-initial unique --x-assign unique -O2 -j $(JOBS) --build-jobs $(JOBS)
 
-.PHONY: all lint lint-verilator lint-slang lint-units test elab mutants clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants clean
 all: lint test elab
 
 # Lint of each shipped build
-lint: lint-verilator lint-slang lint-units
-
-# Units not yet instantiated by ppy_top are linted on their own
-LINT_UNITS := search:ppy_search sec_sync:ppy_sec_sync
-lint-units:
-	@for entry in $(LINT_UNITS); do \
-	  unit=$${entry%%:*}; top=$${entry#*:}; \
-	  echo "verilator -Wall and slang $$top"; \
-	  $(VERILATOR) --lint-only -Wall $(RTL)/lint_waivers.vlt -F $(RTL)/common/common.f -F $(RTL)/$$unit/$$unit.f \
-	    -F $(RTL)/$$unit/$${unit}_checkers.f --top-module $$top; \
-	  $(SLANG) --quiet -F $(RTL)/common/common.f -F $(RTL)/$$unit/$$unit.f -F $(RTL)/$$unit/$${unit}_checkers.f --top $$top; \
-	done
+lint: lint-verilator lint-slang
 
 lint-verilator:
 	@for build in $(LINT_BUILDS); do \
@@ -60,9 +49,13 @@ test:
 	@SUITE_JOBS=$${SUITE_JOBS:-$$(nproc)} bash dv/run_suite.sh dv/tests/cases/suite.txt
 
 include dv/unit/unit.mk
--include dv/model/model.mk
--include dv/tb/tb.mk
+include dv/model/model.mk
+include dv/tb/tb.mk
 include syn/synth.mk
+include dv/mutants/proofs/proofs.mk
+include dv/mutants/proofs/sec_sync.mk
+include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 # Deliberate test bugs
 mutants:

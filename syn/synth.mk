@@ -61,16 +61,19 @@ SYNTH_NETLIST = $(1)/results/asap7/$(2)/base/1_2_yosys.v
 
 .PHONY: synth synth-unit pnr
 # Unit instances that the area table of ppy_top must list
-SYNTH_UNITS := u_ingress u_code_mem u_correlator u_loops u_chan_mgr u_host
+SYNTH_UNITS := u_ingress u_code_mem u_correlator u_loops u_chan_mgr u_host u_search u_sec_sync
 
 synth:
 	$(call orfs,$(SYNTH_BUILD)/ppy_top,ppy_top,48,512,synth)
 	$(call sta_report,$(SYNTH_BUILD)/ppy_top,ppy_top,WC,$(call SYNTH_NETLIST,$(SYNTH_BUILD)/ppy_top,ppy_top),$(SYNTH_BUILD)/report.txt,ppy_top at 48 channels and 512 lanes by make synth: slow corner (ASAP7 RVT SS 0.63 V 100 C) on the synthesized netlist with ideal clocks and no wires,synth,,$(SYNTH_UNITS))
 
+# A unit can be tried at other sizes, for example UNIT_LANES=64 for the search
+UNIT_CHANNELS ?= 48
+UNIT_LANES ?= 512
 synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module>"; false; }
-	$(call orfs,$(SYNTH_BUILD)/$(UNIT),$(UNIT),48,512,synth)
-	$(call sta_report,$(SYNTH_BUILD)/$(UNIT),$(UNIT),WC,$(call SYNTH_NETLIST,$(SYNTH_BUILD)/$(UNIT),$(UNIT)),$(SYNTH_BUILD)/$(UNIT)/report.txt,$(UNIT) at 48 channels and 512 lanes by make synth-unit UNIT=$(UNIT): slow corner (ASAP7 RVT SS 0.63 V 100 C) on the synthesized netlist with ideal clocks and no wires,synth)
+	$(call orfs,$(SYNTH_BUILD)/$(UNIT),$(UNIT),$(UNIT_CHANNELS),$(UNIT_LANES),synth)
+	$(call sta_report,$(SYNTH_BUILD)/$(UNIT),$(UNIT),WC,$(call SYNTH_NETLIST,$(SYNTH_BUILD)/$(UNIT),$(UNIT)),$(SYNTH_BUILD)/$(UNIT)/report.txt,$(UNIT) at $(UNIT_CHANNELS) channels and $(UNIT_LANES) lanes by make synth-unit UNIT=$(UNIT): slow corner (ASAP7 RVT SS 0.63 V 100 C) on the synthesized netlist with ideal clocks and no wires,synth)
 
 # Layout at the reduced sizes, then setup and hold on the routed netlist at both corners
 PNR_BUILD := $(SYNTH_BUILD)/pnr

@@ -27,6 +27,13 @@ run_row() {
   elif [[ $status -ne 0 ]] || ! grep -Eq '^[A-Za-z]*:? *[1-9][0-9]* passed, 0 failed' "$copy/test.log" ||
     grep -Eq 'passed, [1-9][0-9]* failed' "$copy/test.log"; then
     echo "$id KILLED by $test"
+  elif [[ $waiver =~ ^equivalent:\ proved\ by\ make\ ([a-zA-Z0-9_-]+) ]]; then
+    # A survivor that a proof shows equivalent counts only when the proof passes in this run
+    if make --no-print-directory "${BASH_REMATCH[1]}" >"$work/$id.proof.log" 2>&1; then
+      echo "$id PROVED equivalent by make ${BASH_REMATCH[1]}"
+    else
+      echo "$id SURVIVED $test and its proof failed ($work/$id.proof.log)"
+    fi
   elif [[ -n $waiver ]]; then
     echo "$id WAIVED: $waiver"
   else
@@ -46,5 +53,6 @@ grep -v '^#' "$table" | awk -F'\t' 'NF >= 8' |
 total=$(wc -l <"$results")
 killed=$(grep -c ' KILLED ' "$results")
 waived=$(grep -c ' WAIVED' "$results")
-echo "mutants: $total run, $killed killed, $waived waived, $((total - killed - waived)) not killed"
-[[ $total -gt 0 && $((killed + waived)) -eq $total ]]
+proved=$(grep -c ' PROVED ' "$results")
+echo "mutants: $total run, $killed killed, $proved proved equivalent, $waived waived, $((total - killed - proved - waived)) not killed"
+[[ $total -gt 0 && $waived -le 2 && $((killed + proved + waived)) -eq $total ]]
