@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in
 it. Each row is a fault they showed with a concrete case, the fix that went
 into the architecture, and the test or run that covers it. A second review
-of the plan added the rows marked R2. "Not yet written" means the unit that
-carries the fix is not connected in this release or the test has not landed.
+of the plan added the rows marked R2.
 
 .. list-table::
    :header-rows: 1
@@ -23,26 +22,26 @@ carries the fix is not connected in this release or the test has not landed.
      - high
      - 16-bit ACQ tags. A TRK whose tag is not in the result table is
        rejected with ``TAG_NOT_FOUND``.
-     - Top level not yet written, because the search is not connected
-       there. TRK from_acq with an empty result table is rejected in
-       ``tb-smoke``. Search handoff lookups by tag in ``test-search``.
+     - ``tb-acq_tag`` (TRK before the result record is rejected, after it
+       accepted). It fails on a peak-list check of the same record, see
+       the known issues. Handoff lookups by tag in ``test-search``.
    * - DR-2
      - With a 4.092 MHz IF and D = 40 the snapshot integrate-and-dump has
        nulls at multiples of 1.023 MHz and erases the signal.
      - high
      - The snapshot writer removes the IF with its own NCO before
        integrating.
-     - Snapshot words with a non-zero IF against an independent
-       computation in ``test-ingress``. Top-level acquisition not yet
-       written.
+     - ``tb-acq_bpsk`` (1,023-chip code at spc 2 with a 4.092 MHz IF,
+       acquired, handed off and locked). Snapshot words with a non-zero IF
+       against an independent computation in ``test-ingress``.
    * - DR-3
      - E1C, fold 4, true phase 3,000 chips. The folded peak gives 954 chips
        and the handoff is 2,046 chips off three times in four.
      - high
      - L unfolded verification passes per held peak on the same snapshot.
-     - Fold 2 and 4 with the true phase in each quarter in ``test-
-       search``. Fails as a known issue, because the unfolding passes are
-       not built.
+     - ``tb-acq_fold2`` and ``tb-acq_fold4`` (true phase in each quarter,
+       the TRK start phase checked by LATCH), and the same cases in
+       ``test-search``.
    * - DR-4
      - A SYNC with follow-on settings is followed by a secondary-epoch
        RECFG. The RECFG fires on an unsynchronised counter, is overwritten,
@@ -51,23 +50,24 @@ carries the fix is not connected in this release or the test has not landed.
      - Secondary-epoch RECFG is rejected until the code is wiped. During
        sync RECFG may not change tcoh. The follow-on arms when the shadow
        is free.
-     - Not yet written (sync not connected at the top level). The rules
-       are in the specification.
+     - ``tb-sync_dr4`` (that sequence rejected, and a bandwidth RECFG at
+       a code epoch during sync accepted with the sync completing).
    * - DR-5
      - A 250 Hz Doppler error on L5 moves the code up to 0.93 chip over the
        0.43 s search, so half the handoffs start more than half a chip off.
      - high
      - Refinement passes either side of each held peak (see R2-5).
-     - Signal at a bin edge in ``test-search``. Fails as a known issue,
-       because the refinement passes are not built.
+     - ``tb-acq_bin_edge`` (handoff within half a chip, channel locks),
+       ``tb-acq_handoff_spc1`` at one sample a chip, and the bin-edge case
+       in ``test-search``.
    * - DR-6
      - Twenty ACQs at cold start fill the search queue, and the TRK and
        ABORT behind them wait 0.42 s per search.
      - high
      - An ACQ that finds the search queue full is rejected as busy. ABORT
        bypasses the queue.
-     - Queue full (BUSY) with an ABORT behind it in ``test-search``. The
-       top-level case with a TRK behind the ACQs is not yet written.
+     - ``tb-acq_burst`` (eight ACQs, a TRK and an ABORT behind them) and
+       the queue-full case in ``test-search``.
    * - DR-7
      - A second RECFG lands in the slot that applies the first. The
        correlator applies the first and the manager later activates the
@@ -87,16 +87,18 @@ carries the fix is not connected in this release or the test has not landed.
        dropped. The first dump of a task reseeds the loop. STOP and TRK
        cancel a sync job.
      - ``tb-retask_in_flight`` (loop update of the old task dropped by
-       task number). Cancel during accumulation and correlation followed
-       by a new long job in ``test-sec-sync``.
+       task number), ``tb-sync_dr8`` (STOP mid-sync then a new long SYNC
+       accepted, TRK during correlation drops the result). Cancel during
+       accumulation and correlation in ``test-sec-sync``.
    * - DR-9
      - A front-end reset during an L5 capture ends the capture but the
        search waits for words forever.
      - high
      - The ingress reports the abort. The ACQ is answered with an error and
        the snapshot is invalid.
-     - Front-end reset mid-capture in ``test-ingress``, gap mid-search
-       and reuse after it in ``test-search``.
+     - ``tb-acq_fe_reset`` (front-end reset mid-capture, reuse rejected,
+       a fresh ACQ works), front-end reset mid-capture in
+       ``test-ingress``, gap mid-search in ``test-search``.
    * - DR-10
      - A CMD_PUSH accepted just before a core reset never gets its
        response, and a record burst cut after three beats splices into the
@@ -155,8 +157,8 @@ carries the fix is not connected in this release or the test has not landed.
      - high
      - Sync results are matched by task number, which RECFG does not
        change.
-     - Not yet written (sync not connected at the top level). The rule is
-       in the specification.
+     - ``tb-sync_dr4`` (a RECFG swap during accumulation, the result still
+       applied) and the generation cases of ``test-sec-sync``.
    * - R2-3
      - A front-end reset during the passes of a search leaves results
        whose time base misses the lost samples, and TRK from them tracks
@@ -164,7 +166,8 @@ carries the fix is not connected in this release or the test has not landed.
      - high
      - On every gap or front-end reset the search invalidates the snapshot
        and every stored result and ends a running search with an error.
-     - Gap mid-search and reuse after it in ``test-search``.
+     - ``tb-acq_fe_reset`` (a front-end reset during the passes empties
+       the result table) and gap mid-search in ``test-search``.
    * - R2-4
      - Firmware reads a write pointer that runs ahead of the DRAM writes
        and reads stale slots.
@@ -179,13 +182,14 @@ carries the fix is not connected in this release or the test has not landed.
      - medium
      - Refinement at plus and minus 1/8 and 3/8 of a step, which leaves at
        most an eighth of a step.
-     - Not yet written: the refinement passes are specified but not
-       built.
+     - ``tb-acq_bin_edge`` and the refinement fields of every record in
+       ``test-search``.
    * - R2-6
      - The post-passes put a 1,023-chip search 14% over the pass formula
        and under 95% lane use, hidden by adding them to the formula.
      - high
      - No unfolding pass at fold 1, and the per-peak work shares passes.
        The target is measured against the requirements' formula.
-     - ``make search-targets``, main passes only, against the
-       requirements' formula.
+     - ``make search-targets``: 85 passes (84 main and one refinement),
+       cycles +2.22% against the requirements' formula of main passes
+       only.

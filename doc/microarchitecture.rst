@@ -9,8 +9,9 @@ schedule, so one channel can be started, reconfigured or stopped while the
 others accumulate bit for bit as before. The loops, the secondary sync and
 the host work on the outputs of the correlator within deadlines that the
 schedule sets. The search is the one unit outside the schedule. It replays
-a captured snapshot at one sample a clock and shares only the code memory
-and the snapshot writer with tracking.
+a captured snapshot at one sample a clock, shares only the code memory with
+tracking, and hands its results to the channel manager through a table that
+TRK reads.
 
 What each port and register does is in the interface specification, and
 this document does not repeat it. Here we explain how the RTL is built, how
@@ -18,44 +19,43 @@ the units talk to each other and which numbers hold the design together.
 Each figure below is either read from the RTL (a parameter, a stage count
 or a sum of them) or measured by a make target, and the text says which.
 
-The table lists the units and what exists of each today. "In the build"
-means the unit is in ``rtl/ppy_src.f``, where ``make lint`` and ``make
-elab`` see it, and its unit test is in ``make test``.
+Every unit is in ``rtl/ppy_src.f`` and instantiated in ``ppy_top``, where
+``make lint`` and ``make elab`` see it, and no unit port is tied off at the
+top level. Each unit also has a testbench of its own, and the table
+names its targets. ``make test`` runs the unit tests and ``make
+pll-variance``, while ``make search-targets`` and ``make sync-rate`` are run
+on their own.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Top module
-     - State
+     - Unit test targets
    * - Ingress
      - ``ppy_ingress``
-     - in the build, unit test ``make test-ingress``
+     - ``make test-ingress``
    * - Code memory
      - ``ppy_code_mem``
-     - in the build, unit test ``make test-code-mem``, with a search read port that nothing uses yet
-   * - Loops
-     - ``ppy_loops``
-     - in the build, unit test ``make test-loops``
-   * - Host
-     - ``ppy_host``
-     - in the build, unit test ``make test-host``
-   * - Correlator
-     - ``ppy_correlator``
-     - in the build, unit test ``make test-correlator``
-   * - Channel manager
-     - ``ppy_chan_mgr``
-     - in the build, unit test ``make test-chan-mgr``, and ACQ, ABORT and SYNC are answered ``UNSUPPORTED``
-   * - Secondary sync
-     - ``ppy_sec_sync``
-     - RTL and unit testbench written, not connected at the top level
+     - ``make test-code-mem``
    * - Search
      - ``ppy_search``
-     - RTL written up to the main passes, post-passes and testbench not yet written, not in the build lists
-
-``ppy_top`` connects the ingress, code memory, correlator, loops, channel
-manager and host. The search and secondary sync ports of the ingress and
-the code memory are tied off there until those units join.
+     - ``make test-search``, and ``make search-targets`` for the search targets
+   * - Correlator
+     - ``ppy_correlator``
+     - ``make test-correlator``
+   * - Loops
+     - ``ppy_loops``
+     - ``make test-loops``, and ``make pll-variance`` for the PLL target
+   * - Secondary sync
+     - ``ppy_sec_sync``
+     - ``make test-sec-sync``, and ``make sync-rate`` for the acquisition-rate target
+   * - Channel manager
+     - ``ppy_chan_mgr``
+     - ``make test-chan-mgr``
+   * - Host
+     - ``ppy_host``
+     - ``make test-host``
 
 Clocks and resets
 -----------------
@@ -97,6 +97,8 @@ rises one clock after ``core_rst_n`` (``alive_q``, ``ports_open_q``,
 ``core_ready`` and ``job_ready_q``). An access in that first clock is
 therefore held and answered from the second clock on. The loops take dumps
 from the first clock, which is safe because no dump can exist that early.
+The search takes a command or a handoff lookup already in the first clock,
+as the Lane clock and reset section of the specification requires.
 
 Control state always has a reset. Datapath registers mostly have none,
 because they are only used under a valid bit that is reset. The testbenches
@@ -302,6 +304,13 @@ the host, indexed by each sample's mask index, selects the BOC(6,1) sign,
 which is bit 8 of 12 × frac[31:24] and is built as bit 6 of 3 × frac[31:24]
 (one add) to avoid a multiplier.
 
+The secondary wipe and polarity can change at a code epoch inside a group,
+when a swap of the channel lands there. Each group therefore carries the
+wipe and polarity in force after its epoch, and each streamer set keeps the
+setting of its previous group, which the prime starts at the slot's active
+setting. Samples before the epoch use the kept setting and samples from the
+epoch on use the group's own, each with its own secondary index.
+
 Checks
 ~~~~~~
 
@@ -316,11 +325,12 @@ a host write is only taken when offered. ``ppy_code_streamer_checker`` holds
 that each used lookup finds a valid word, the window only moves to a word
 already fetched, and a fetch request waits fewer than 4 clocks.
 
-``make test-code-mem`` runs 12 cases on two seeds (long and short codes,
+``make test-code-mem`` runs 13 cases on two seeds (long and short codes,
 wraps at every sample position, secondary word crossings, back-to-back
-slots at the minimum lead, background host writes, a TMBOC mask change and
-a core reset in mid-traffic). Both seeds pass. The longest wait of a host
-write was 6 and 7 clocks on the two seeds.
+slots at the minimum lead, background host writes, secondary restart and
+wipe swaps inside a group, a TMBOC mask change and a core reset in
+mid-traffic). All cases pass on both seeds. The longest wait of a host
+write was 7 and 8 clocks on the two seeds.
 
 Correlator
 ----------
@@ -361,7 +371,7 @@ Slot time counts clocks from the context read of the slot. The constants are in
    * - 2
      - start and run decision, setup register loaded, LATCH record formed
    * - 3
-     - code prime to the code memory, epoch scout starts
+     - code prime to the code memory, pending swap armed, epoch scout starts
    * - 4 to 13
      - scout bisection, one step a clock
    * - 9
@@ -369,7 +379,7 @@ Slot time counts clocks from the context read of the slot. The constants are in
    * - 12 to 143
      - 132 code groups to the code memory
    * - 14
-     - swap decision, replica window loaded from the saved history
+     - swap confirmed by the scout, replica window loaded from the saved history
    * - 15
      - swap report to the manager, first replica group back, last busy clock
    * - 18
@@ -414,10 +424,23 @@ at chip 10,200 with fraction 0 at the block start. The residual starts at
 -30 × 2\ :sup:`32`, the bisection ends with a count of 119 (119 × 0.25 =
 29.75 chips), and the epoch is sample 120, which is group 15, position 0.
 
-The swap is taken when the shadow is pending, the block has an epoch and
-the condition holds (any code epoch, or a secondary epoch when the channel's
-secondary index is about to wrap). The report goes to the manager at slot
-time 15 with the new generation and the sample time of the epoch.
+The code NCO is loaded at slot time 9, before the scout has finished, so
+the swap is armed at slot time 3 from the slot struct alone. A pending
+shadow is armed when its condition holds for the block's first code epoch.
+A code-epoch condition always holds. A secondary-epoch condition holds when
+the secondary index that this epoch would get, plus the shadow's advance,
+is 0 or Ns. The advance is 0 except for the wipe that ends a SYNC, where it
+is the sync result's delay (see Channel manager).
+
+The code NCO applies an armed swap at the first wrap it steps over,
+wherever in the block that falls. From that epoch sample on, the groups
+carry the shadow's secondary length, wipe and polarity, and the secondary
+index restarts at 0 for a SYNC restart and for every secondary-epoch swap.
+The step into group 128 can wrap on sample 1,024, which belongs to the next
+block, so the code NCO only swaps there when the scout has found the epoch
+inside this block. The scout confirms the swap at slot time 14, and the
+report goes to the manager at slot time 15 with the new generation and the
+sample time of the epoch.
 
 Code NCO
 ~~~~~~~~
@@ -474,8 +497,8 @@ away is a plain bit select. Before the first replica arrives it is loaded
 with the 31 replica bits that the previous block of the channel left in its
 context, and after the last group the last 31 bits go back to the context.
 Saving them is what lets a slot generate only 1,056 replica samples and fit
-in 136 clocks (design review, DR-14). Spacings can differ per sample within a group, because a swap applies the
-new spacing from the epoch sample on.
+in 136 clocks (design review, DR-14). Spacings can differ per sample within
+a group, because a swap applies the new spacing from the epoch sample on.
 
 A group with a code epoch is split by the ``after_epoch`` mask. If the epoch
 is at position 5, samples 0 to 4 are the leading part, which closes the code
@@ -488,7 +511,9 @@ part. A dump at sample 0 of a block carries the NCO words of the previous
 block, because its last sample used them.
 
 Each epoch after the first also sends the prompt I of the period just
-ended to the sync (``corr_sync_prompt``).
+ended to the sync (``corr_sync_prompt``), with the channel's task number and
+the generation of that period, for every running channel. The sync picks
+out the prompts of its jobs.
 
 Dumps go out through a one-entry register with valid and ready. The loops
 always have room in normal operation, and a dump that finds the previous one
@@ -535,16 +560,18 @@ Checks
 
 Note that ``a_one_epoch_per_block`` makes a code period of at least 1,024
 samples a requirement of the correlator. All codes the requirements name
-has a period of at least 1 ms (40,920 samples), and the specification has
+have a period of at least 1 ms (40,920 samples), and the specification has
 TRK reject a code rate above len × 2\ :sup:`22` (``BAD_RATE``) for this
-reason. The channel manager RTL does not make that check yet.
+reason. The channel manager makes that check on the exact rate before the
+TRK propagation.
 
 ``make test-correlator`` runs the unit against a per-sample model of the
 tracking arithmetic written from the specification, four runs at 4
-channels and two at 48, two of them with a core reset in mid-traffic. All
-six pass (795,304 checks). The longest block was 6,545 clocks at 48
-channels and 561 at 4 channels, which matches 2 + (``NUM_CHANNELS`` - 1)
-× 136 + 151 in both cases.
+channels and two at 48, two of them with a core reset in mid-traffic. The
+stand-in manager also issues SYNC restart and wipe shadows, with and
+without an advance. All six runs pass (790,341 checks). The longest block
+was 6,545 clocks at 48 channels and 561 at 4 channels, which matches 2 +
+(``NUM_CHANNELS`` - 1) × 136 + 151 in both cases.
 
 Loops
 -----
@@ -623,7 +650,7 @@ with valid and ready. The DUMP record of a dump always enters its FIFO
 before the UPDATE record.
 
 ``make test-loops`` sends 48 dumps back to back while the host refuses
-records for 400 clocks, and they drain in 5,624 clocks (seed 4). The unit
+records for 400 clocks, and they drain in 5,987 clocks (seed 4). The unit
 must finish each dump within 10,000 clocks of its arrival to meet the NCO
 update rule, which leaves a wide margin.
 
@@ -644,123 +671,291 @@ of the specification.
 Channel manager
 ---------------
 
-The channel manager (``ppy_chan_mgr``) executes TRK, RECFG, STOP and LATCH,
-keeps the settings, generation, task number and NCO words of all channels, and
-is the only writer of the slot struct that the correlator reads.
+The channel manager (``ppy_chan_mgr``) executes TRK, SYNC, RECFG, STOP and
+LATCH, keeps the settings, generation, task number and NCO words of all
+channels, and is the only writer of the slot struct that the correlator
+reads. It is split into seven modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``ppy_chan_mgr``
+     - block tracking, slot protection masks and the connections between the parts
+   * - ``ppy_chan_mgr_exec``
+     - command executor, checks, result table lookup, TRK start stage and LATCH arming
+   * - ``ppy_chan_mgr_trk``
+     - serial TRK arithmetic
+   * - ``ppy_chan_mgr_store``
+     - per-channel state, the three settings RAMs and the slot server
+   * - ``ppy_chan_mgr_update``
+     - admission of loop updates
+   * - ``ppy_chan_mgr_sync``
+     - the secondary sync of every syncing channel, from restart to wipe
+   * - ``ppy_chan_mgr_swap``
+     - SWAP record queue of 4 entries
 
 State
 ~~~~~
 
-Per-channel state is kept in flop arrays, because the correlator reads any
-channel's slot struct (513 bits, ``chan_slot_t``) in one clock and the
-loops and commands write different fields at the same time. Each channel
-has a state (idle, tracking, syncing), active settings (``chan_settings_t``,
-144 bits), the shadow fields a RECFG replaces, a 4-bit shadow version, the
-generation and task number, the carrier and code words, the TRK init
-fields and start block, the latch fields and the samples per chip of the
-descriptor.
+Control state is kept in flops in ``ppy_chan_mgr_store``: the channel state
+(idle, tracking, syncing), the generation and task number, the shadow
+pending, condition and restart flags, the 4-bit shadow version, the bank
+select, the TRK init and latch flags with their blocks, and the secondary
+code settings (slot, length, wipe, polarity) for the active and the shadow
+side. Flop copies of the fields that commands check (samples per chip, len,
+tcoh and the spacings) let the executor check a command without a RAM read.
+
+The wide settings live in three ``ppy_ram_1r1w``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words
+     - Content
+     - Written by
+   * - task
+     - ``NUM_CHANNELS`` × 131
+     - carrier ratio, code settings, init chip, fraction and mask index
+     - a landing TRK
+   * - bank
+     - 2 × ``NUM_CHANNELS`` × 65
+     - spacings and loop settings, two banks per channel
+     - a landing TRK (bank 0), RECFG and the sync wipe (the inactive bank)
+   * - NCO
+     - ``NUM_CHANNELS`` × 64
+     - carrier and code words
+     - a landing TRK and loop updates
+
+A RECFG writes the bank that is not active, and a swap only flips the
+channel's bank select. The SYNC restart is the exception. Its shadow is the
+active bank with new secondary code settings, so its swap leaves the bank
+select alone and only copies the shadow secondary settings into the active
+ones.
+
+The correlator needs a channel's whole slot struct (``chan_slot_t``, 525
+bits) one clock after its slot read, which three RAM reads cannot give. We
+use the fact that it reads the channels in order. After each slot read the
+store fetches the next channel's task word, NCO words and both banks into a
+prefetch buffer (two RAM clocks, because the bank RAM has one read port),
+and a write to the prefetched channel also lands in the buffer. A prefetch
+read waits for a clock in which nothing writes the same word, because the
+RAM would return the old one. The slot struct is then formed from the
+buffer and the flops in the clock after the read.
 
 Executor
 ~~~~~~~~
 
 Commands run one at a time through ``EX_IDLE``, ``EX_DECODE``,
-``EX_CHECK``, ``EX_TRK``, ``EX_COMMIT`` and ``EX_LATCH``. The manager is
-ready for a command only in ``EX_IDLE``, and every command ends in exactly
-one acknowledgment. The checks need len × samples per chip × tcoh and each
-bandwidth × tcoh_samples, and a 4-stage check pipeline (``CHECK_STAGES``)
-forms them, one product deep a stage, before ``EX_CHECK`` reads the
-result.
+``EX_LOOKUP``, ``EX_CHECK``, ``EX_TRK``, ``EX_COMMIT`` and ``EX_LATCH``. The
+manager is ready for a command only in ``EX_IDLE``, and every command ends
+in exactly one acknowledgment. The checks need len × samples per chip ×
+tcoh and each bandwidth × tcoh_samples, and a 4-stage check pipeline
+(``CHECK_STAGES``) forms them, one product deep a stage, before
+``EX_CHECK`` reads the result. The checks of each command are made in the
+order of the specification, as one priority chain per opcode.
 
 TRK arithmetic runs in ``ppy_chan_mgr_trk``, all serial: a shift-add
 multiplier forms Doppler × ratio and then rate × Δ with one 34-bit add a
 clock, and two restoring reducers take the chip modulo len and modulo 33.
 From the step counts of its state machine a TRK takes 115 clocks from start
-to done. A TRK that fails the rate or reference-time check skips the
+to done. The rate check (``BAD_RATE``) is made on the exact rate before the
+propagation, and a TRK that fails it or the reference-time check skips the
 propagation.
+
+A TRK from an ACQ result first goes through ``EX_LOOKUP``. In
+``EX_DECODE`` the executor puts the tag and peak on the lookup port of the
+search, and the answer comes one clock later and is held for the rest of
+the command. ``EX_CHECK`` then adds the two handoff checks
+(``TAG_NOT_FOUND`` and ``BAD_DESCRIPTOR``) at the head of the TRK checks,
+and from ``EX_TRK`` on the command runs as an explicit TRK with the
+looked-up code slot, len, chip, fraction, Doppler word and reference time.
+Because the lookup happens when the executor takes the command, the table
+is read as it stands then, which is the rule in the specification's Start
+and stop section.
 
 Start, swaps and updates
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 An accepted TRK goes into a one-entry start stage with start block
-block_now + 2. It lands (writes the settings, words and init fields of the
-channel) as soon as an idle channel is not protected, and for a running
-channel only after the correlator has read that channel for the block
-before the start block. So a re-tasked channel keeps its old task and
-generation up to its start block. For example, a TRK decoded while block
-1,000 is the newest block starts at block 1,002, and its acknowledgment
-says so. A second TRK waits in ``EX_DECODE`` until the first one has
-landed.
+block_now + 2. It lands (writes the task RAM, bank 0, the NCO words and the
+init fields of the channel) as soon as an idle channel is not protected,
+and for a running channel only after the correlator has read that channel
+for the block before the start block. So a re-tasked channel keeps its old
+task and generation up to its start block. For example, a TRK decoded while
+block 1,000 is the newest block starts at block 1,002, and its
+acknowledgment says so. A second TRK waits in ``EX_DECODE`` until the first
+one has landed, and a RECFG, SYNC or STOP for a channel with a TRK in the
+stage waits there too, so it applies to the new task. A TRK that is held in
+``EX_COMMIT`` until its start block arrives takes a new start block and
+runs its arithmetic again.
 
-Writes to a channel are held back while it is protected, which is from its
-slot read to the end of its busy window (slot time 0 to 15). A RECFG that
-arrives in the slot of a pending swap is therefore written after the slot,
-and the swap report names the shadow version the correlator was given
-(design review, DR-7).
+A channel is protected from its slot read to the end of its busy window and
+any swap report (slot time 0 to 15), and every guarded write to it waits
+while it is. A RECFG that arrives in the slot of a pending swap is therefore
+written after the slot, and the swap report names the shadow version the
+correlator was given (design review, DR-7).
 
-A swap report updates the generation and copies the shadow into the active
-settings. SWAP records wait in a 4-entry queue for the host. An NCO update
-is taken when its channel is not protected, and dropped (and counted) when
-its task number is no longer the channel's, so a late update cannot reach a
-re-tasked channel (design review, DR-8).
+The writers of a channel are kept apart by a few fixed rules, so that no
+two of them meet on a RAM port or on one channel:
+
+* A landing TRK has the task, bank and NCO write ports to itself. A RECFG
+  commit waits for a clock without a landing, and loop updates are held
+  off while any TRK lands.
+* The sync wipe writes only in a clock with no landing, no RECFG commit
+  and no command on the same channel, and retries otherwise.
+* STOP and TRK wait in ``EX_COMMIT`` while a sync cancel is still waiting
+  to be sent, because the cancel register holds one channel.
+
+A swap report updates the generation, copies the shadow secondary settings
+into the active ones and, except after a restart, flips the bank select.
+SWAP records wait in the 4-entry
+queue for the host. An NCO update is taken when its channel is not
+protected, and dropped (and counted) when its task number is no longer the
+channel's, so a late update cannot reach a re-tasked channel (design review,
+DR-8).
 
 LATCH arms the latch fields of each running channel in the mask with the
 next block number. It writes channels as they leave protection and is
 acknowledged when the whole mask is written.
 
-SYNC, ACQ and ABORT are acknowledged ``UNSUPPORTED`` until the search and
-sync ports are added to the manager.
+Secondary sync side
+~~~~~~~~~~~~~~~~~~~
+
+``ppy_chan_mgr_sync`` follows each channel through the three steps of the
+specification's Secondary code synchronization section. Its state per
+channel is a phase in flops (``SYNC_NONE``, ``SYNC_RESTART``, ``SYNC_JOB``,
+``SYNC_RUN``, ``SYNC_RESULT``, ``SYNC_WIPE``), K, a long-code flag, and the
+delay and polarity of the result. The follow-on tcoh and bandwidths wait
+from the SYNC to the wipe in a ``ppy_ram_1r1w`` of ``NUM_CHANNELS`` × 55.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Left when
+     - What happens then
+   * - ``SYNC_RESTART``
+     - the swap report of the restart arrives
+     - the store keeps the bank, copies the new secondary settings and takes the new generation
+   * - ``SYNC_JOB``
+     - the job is loaded into the job register
+     - the job carries the task number and the generation that the restart gave
+   * - ``SYNC_RUN``
+     - a result arrives whose task number is the channel's
+     - delay and polarity are kept
+   * - ``SYNC_RESULT``
+     - the wipe shadow is written
+     - the inactive bank gets the follow-on loop settings and the current spacings, and the shadow gets the wipe, the polarity and the secondary-epoch condition
+   * - ``SYNC_WIPE``
+     - the swap report of the wipe arrives
+     - the bank select flips and the channel returns to tracking
+
+The accepted SYNC itself writes the restart shadow in the store (state
+syncing, shadow pending at the next code epoch, restart flag set) and the
+follow-on settings in the RAM. While a channel is in ``SYNC_WIPE`` its slot
+struct carries the delay as the shadow's secondary advance, which the
+correlator uses for the epoch condition (see Correlator). STOP or TRK moves
+the channel to ``SYNC_NONE`` from any phase.
+
+The job register towards the sync unit holds one job or one cancel. A cancel
+always goes first, and jobs are picked lowest channel first. Results are
+taken in every clock after the first clock out of reset, and a result that
+does not match a channel in ``SYNC_RUN`` with the same task number is
+dropped. The wipe writer picks the lowest channel in ``SYNC_RESULT`` whose
+shadow is free, reads its follow-on settings and writes in the next clock
+if the rules above allow. A channel waits in ``SYNC_RESULT`` while a RECFG
+swap of its own is pending, which is how the wipe comes after that swap.
+
+The spare regions of the sync pool count as claimed while
+``sync_mgr_long_busy`` is high or while any channel with a long code is in
+``SYNC_RESTART``, ``SYNC_JOB`` or ``SYNC_RUN``. That second term covers the
+time before the job reaches the sync unit, so the manager never sends a
+second long job.
 
 Checks
 ~~~~~~
 
 ``ppy_chan_mgr_checker`` holds that commands and acknowledgments pair one
-to one with matching ID and opcode, a waiting acknowledgment or SWAP record
-holds, no guarded write hits a channel whose slot is busy or being read, an
-update from a dump of block *b* lands before the channel's read of block
-*b* + 1, a swap report matches the pending shadow and its version, the SWAP
-queue does not overflow, each channel is read once a block, no channel is
-read after its start block with the start still pending, and a TRK lands
-before its start block is read.
+to one with matching ID and opcode, a waiting acknowledgment, SWAP record
+or sync job holds, no guarded write hits a channel whose slot is busy or
+being read, an update from a dump of block *b* lands before the channel's
+read of block *b* + 1, a swap report matches the pending shadow and its
+version, the SWAP queue does not overflow, each channel is read once a
+block, a TRK lands before its start block is read, there is one result
+table lookup at a time and each is answered once, no long job is sent
+while the spare regions are busy, no sync cancel is lost, and no wipe is
+written in the clock a TRK lands. ``ppy_chan_mgr_store_checker`` holds
+that the slot is served from the prefetch of the channel read, a swap
+report names the channel served, and no two writers meet on the bank or
+NCO RAM.
 
-``make test-chan-mgr`` sends random commands against a stand-in for the
-correlator and the loops, four seeds at 8 channels and two at 48. All six
-runs pass (84,753 checks).
+``make test-chan-mgr`` sends random commands, SYNC among them, against
+stand-ins for the correlator, the loops, the search table and the sync
+unit, four seeds at 8 channels and two at 48. All six runs pass (92,324
+checks).
 
 Secondary sync
 --------------
 
 The sync unit (``ppy_sec_sync``) folds the prompt I of syncing channels into
 per-bit sums and correlates them with the secondary code at every delay.
-Its arithmetic is defined in the Secondary sync arithmetic section of the
-specification. The RTL and a unit testbench are written. The unit is not
-yet connected at the top level, and the channel manager does not yet send
-it jobs.
+Its arithmetic is defined in the Secondary sync section of the
+specification. The unit takes every prompt the correlator sends, gets its
+jobs from the channel manager and gives its result to both the manager and
+the host. It has three modules: ``ppy_sec_sync`` (job table, prompt path and
+pool), ``ppy_sec_sync_engine`` (correlation and peak pick) and
+``ppy_sec_sync_code`` (secondary code bits).
+
+Jobs
+~~~~
+
+A job table in flops holds the job of each channel: its state, task number,
+start generation, secondary slot, length, K, whether it uses the spare
+regions, and the entry and period counters. The state steps through
+``JOB_IDLE``, ``JOB_ACCUM`` (counting prompts), ``JOB_QUEUED`` (all K × Ns
+prompts in) and ``JOB_CORR`` (in the engine), and back to ``JOB_IDLE`` when
+the result is formed. A job write from the manager overrides everything
+else for its channel, so a cancel or a new job in the same clock as a
+prompt or an engine step wins.
+
+Only the job's first prompt is matched on the generation. While both
+counters are 0 nothing has been counted yet (Ns is at least 2), and then a
+prompt is taken only when its generation is the job's start generation.
+After that the task number alone decides, so a RECFG swap during
+accumulation does not disturb the job.
 
 Accumulation
 ~~~~~~~~~~~~
 
-A job table in flops holds the job of each channel (task, length, slot, K,
-entry and period counters). A prompt of a channel with a job is scaled to 16
-bits (>>> 8 with saturation) and becomes a pool operation. The pool is a
+A prompt is registered, looked up in the job table and scaled to 16 bits
+(>>> 8 with saturation). The resulting pool operation is registered again
+and then enters a flop FIFO of ``NUM_CHANNELS`` entries. The pool is a
 ``ppy_ram_1p`` of (``NUM_CHANNELS`` + 16) × 128 entries of 19 bits. Channel
 *c* owns region *c* for codes up to 128 bits, and the 16 spare regions serve
-one longer code at a time. A first-period prompt writes its entry in one
-pool clock, and a later one reads, adds and writes in two. Operations queue
-in a flop FIFO of ``NUM_CHANNELS`` entries and hold the pool port whenever
-they have work. No prompt is lost at the rate of at most one prompt per
-channel per block.
+one longer code at a time. A first-period operation writes its entry in one
+pool clock, and a later one reads, adds and writes in two. The operations
+hold the pool port whenever they have work. No prompt is lost at the rate of
+at most one prompt per channel per block.
+
+A counter per channel follows its pool writes from the lookup to the write,
+and a job is only handed to the engine once its last write has landed.
 
 Correlation engine
 ~~~~~~~~~~~~~~~~~~
 
-``ppy_sec_sync_engine`` serves finished jobs one at a time, in round-robin
-channel order. It works in passes of 16 delays with 16 accumulators of 30
-bits. A pass shifts 16 code bits into a window (16 clocks) and then reads
-one pool entry and one code bit a clock while the 16 accumulators add or
-subtract the entry. After a pass the accumulators shift out one a clock
-into the peak tracker while the next pass fills its window. The peak
-tracker keeps the largest magnitude with its delay and sign and the second
-largest, and a tie keeps the lower delay.
+``ppy_sec_sync_engine`` serves queued jobs one at a time. A scan steps
+through the channels one a clock in round robin and starts the first
+queued job it finds. The engine works in passes of 16 delays with 16
+accumulators of 30 bits. A pass shifts 16 code bits into a window (16
+clocks) and then reads one pool entry and one code bit a clock while the 16
+accumulators add or subtract the entry. Pool reads only go out in clocks
+that the accumulation leaves free. After a pass the accumulators shift out
+one a clock into the peak tracker while the next pass fills its window. The
+peak tracker keeps the largest magnitude with its delay and sign and the
+second largest, and a tie keeps the lower delay.
 
 A job therefore takes ceil(Ns / 16) × (Ns + 16) engine clocks, plus clocks
 that the accumulation takes from the pool and clocks spent waiting for code
@@ -769,10 +964,41 @@ against 36 s of accumulation for an L1C pilot at K = 2.
 
 Code bits come from ``ppy_sec_sync_code``, which fetches secondary words in
 order through the sync read port of the code memory into a ring of four
-words and streams the code as an endless circle. The epoch time of each
-job's first prompt is kept in a ``ppy_ram_1r1w`` of ``NUM_CHANNELS`` × 48
-for the SYNC record. The result waits in output registers until both the
-manager and the host have taken it.
+words and streams the code as an endless circle. Responses to requests made
+before a start or a stop are dropped. The epoch time of each job's first
+prompt is kept in a ``ppy_ram_1r1w`` of ``NUM_CHANNELS`` × 48 for the SYNC
+record. The result waits in output registers until both the manager and
+the host have taken it.
+
+Order with the channel manager and the correlator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A SYNC crosses three units, and its steps rely on the following order, as
+it is built:
+
+1. The manager writes the restart shadow when it accepts the SYNC. The
+   correlator applies it at the channel's next code epoch, where the code
+   NCO restarts the secondary index at 0 with the new length, and reports
+   the swap with the new generation at slot time 15.
+2. The manager sends the job on that report. The restart period ends at
+   the channel's next epoch, which is at least one block later because TRK
+   rejects a code rate that would make a period shorter than a block. The
+   job register drains at one job a clock and the sync is always ready, so
+   the job is in the job table before the prompt of the restart period
+   arrives. The generation check keeps the job from counting the prompt of
+   the period before the restart, which arrives in the same slot as the
+   report.
+3. The result goes to the manager, which writes the wipe shadow with the
+   delay as the advance. The correlator then waits for the first epoch at
+   which the secondary index that the epoch would get, plus the advance, is
+   a multiple of Ns. It applies the wipe and polarity from that epoch sample
+   on and restarts the index at 0. For example, with Ns = 20 and a delay of
+   7 the swap waits for the epoch that would get index 13, and that epoch
+   gets index 0 instead.
+
+A STOP or TRK on the channel sends one cancel ahead of any later job. A
+result that is already waiting when the cancel arrives still goes out, and
+the manager drops it by its task number.
 
 Checks
 ~~~~~~
@@ -784,67 +1010,184 @@ pool when accumulation leaves the port free, the length of a job is 2 to
 regions are busy, results, records and code requests hold until taken, and
 code reads stay inside the secondary table.
 
+``make test-sec-sync`` runs bit-exact random jobs on two seeds, the corner
+cases (tied peaks at delays 0 and Ns - 1 among them) and a reduced set of
+rate points, and all 13 checks pass. The full rate measurement is ``make
+sync-rate``, whose last result is in the Acquisition rate section of the
+specification.
+
 Search
 ------
 
-The search is defined in the Search section of the specification. Its RTL
-is written up to the main passes: command checks, queue, capture,
-snapshot RAM, replay, lane array, power unit, peak list, handoff
-arithmetic, result table and record. The unfolding and refinement
-post-passes are not yet written. The unit is not yet in the build lists or
-connected at the top level, and its testbench is not written (a NumPy
-reference for it is being written).
+The search (``ppy_search``) is defined in the Search section of the
+specification. It captures a snapshot through the ingress, replays it once
+per Doppler bin and group of code phases through a lane array, keeps the
+four best peaks, and then runs a few post-passes on the same snapshot to
+unfold and refine them before it writes the REC_ACQ record and the result
+table entry that TRK reads.
 
-Commands and sequencer
-~~~~~~~~~~~~~~~~~~~~~~
+Modules and state
+~~~~~~~~~~~~~~~~~
 
-``ppy_search`` checks an ACQ in a two-stage pipeline, the first for the
-field checks and the second for the products (coherent samples and
-snapshot size), and takes one command at a time. Accepted ACQs wait in a
-4-entry flop queue (``QUEUE_DEPTH``). Acknowledgments leave through an
-8-entry FIFO (``ACK_FIFO_DEPTH``), and a command is only taken while that
-FIFO has room for the most acknowledgments one command can cause (an ABORT
-with a full queue). ABORT does not enter the queue. It stops the running
-search in the clock it arrives and then drains the queue as ``ABORTED``.
+.. list-table::
+   :header-rows: 1
 
-A search steps through ``S_START``, capture (``S_CAPTURE_REQUEST``,
-``S_CAPTURE``), per-bin setup (``S_SIDEBAND``, ``S_SETUP_CARRIER``,
-``S_SETUP_DOPPLER``, ``S_SETUP_RATE``, ``S_PRELOAD``), ``S_PASSES``,
-``S_DRAIN``, ``S_SORT``, four handoff states per peak and ``S_RECORD``.
-The setup and handoff products (Doppler × D, Doppler × ratio, rate × D)
-go through one serial multiplier that takes eight bits of the unsigned
-operand a clock, with each partial product registered before the add. The
-setup of the next bin runs while the passes of the current bin replay.
+   * - Module
+     - Job
+     - State it holds
+   * - ``ppy_search``
+     - connections, segment carriers, lane split, lane clock gate
+     - the carrier word of each lane segment
+   * - ``ppy_search_command``
+     - ACQ and ABORT intake, two-stage field check
+     - ACQ queue of 4 (``QUEUE_DEPTH``) and acknowledgment FIFO of 8 (``ACK_FIFO_DEPTH``), in flops
+   * - ``ppy_search_sequencer``
+     - capture, bin setup, pass bookkeeping, replay stage, preloads, drain, sort, record issue
+     - the running job, the setup of the next bin, sample, interval, pass and cycle counters
+   * - ``ppy_search_snapshot``
+     - capture writes and replay reads
+     - snapshot RAM, its validity, decimation, length and S0
+   * - ``ppy_search_replica``
+     - two replica stream units with their code words
+     - chip, fraction and rate of up to four sub-streams per unit, two words each
+   * - ``ppy_search_lanes``
+     - carrier wipe, replica registers, coherent sums and unload
+     - active and shadow replica stage, coherent sums and capture register of every lane
+   * - ``ppy_search_power``
+     - power and noncoherent sums
+     - two banks of ``NUM_LANES`` sums
+   * - ``ppy_search_peaks``
+     - peak scanner, peak list, noise sum and cell count
+     - the four held peaks
+   * - ``ppy_search_post``
+     - unfolding and refinement passes and the handoff values
+     - bin words, lane phases and winners of each peak
+   * - ``ppy_search_results``
+     - REC_ACQ record, result table and lookup
+     - the four table entries, in flops
+   * - ``ppy_search_multiplier``
+     - serial multiplier, one instance in the sequencer and one in ``ppy_search_post``
+     - its partial product
 
-Snapshot and replay
-~~~~~~~~~~~~~~~~~~~
+The lane array runs on ``lanes_clk`` from ``ppy_clock_gate``, which is
+enabled while the sequencer is out of ``S_IDLE``. Everything else in the
+search runs on the core clock.
 
-The snapshot is a ``ppy_ram_1p`` of 16,384 × 64 (``SNAP_WORDS``), which
-holds 2\ :sup:`18` snapshot samples of 4 bits. The capture writes it one
-word at a time as the snapshot writer delivers words. During passes it is
-read every clock at address sample / 16, and a registered replay stage
-picks the code of the sample. Samples are replayed one a clock, and passes run
-back to back.
+Commands
+~~~~~~~~
 
-Lane array
-~~~~~~~~~~
+``ppy_search_command`` checks an ACQ in two stages, the first for the field
+checks and the second for the products (coherent samples and snapshot size)
+and the queue room. It takes one command at a time, and only while the
+acknowledgment FIFO has room for the most acknowledgments one command can
+cause (an ABORT with a full queue). Every acknowledgment goes through that
+one FIFO. When several are ready in one clock, the check result goes in
+first, then the queue drain of an ABORT, and the sequencer's acknowledgment
+of the running ACQ waits until it gets in. An ACQ is taken from the queue as
+soon as the sequencer is idle, so the queue holds the four ACQs behind the
+running one.
 
-Each replayed sample is wiped at the carrier of its half of the array (two
-NCOs, one per half, which differ only in sideband mode) and then reaches
-the lanes through one register per segment. There are 16 segments
-(``NUM_SEGMENTS``), so no register drives more than 32 lanes at 512 lanes.
-Lane *l* adds replica stage *l* times the wiped sample into 28-bit coherent
-I and Q sums. At the end of a coherent interval every lane copies its sums
-into a capture register in one clock, and the capture chain then shifts out
-one lane a clock towards the power unit. Lane state is in flops, with a
-4-bit active and shadow replica stage and four 28-bit sums per lane. The
-lane array clock comes from ``ppy_clock_gate`` and stops when no search
-runs.
+ABORT is never queued. It acts as it leaves the second check stage, two
+clocks after the search takes it. In that clock the sequencer stops the
+capture or the passes, and the queue is then drained as ``ABORTED``. A
+sample gap from the ingress invalidates the snapshot and the result table,
+and ends a search in its passes the same way as an ABORT. Either one after
+the acknowledgment sends the sequencer straight to ``S_RECORD``, which
+writes a truncated record.
 
-The active replica register takes the shadow at a pass boundary, marked by
-the ``swap`` flag that travels with the samples, and passes run back to
-back. In sideband mode the replica chain splits into two halves that are
-fed the same replica.
+Sequencer
+~~~~~~~~~
+
+A search steps through these states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - States
+     - Work
+   * - ``S_START``
+     - reuse check, or invalidate the snapshot before a capture
+   * - ``S_CAPTURE_REQUEST``, ``S_CAPTURE``
+     - capture through the snapshot writer, acknowledged when it ends
+   * - ``S_FIRST_PHASE``
+     - counters cleared, window start reduced modulo the folded phases
+   * - ``S_SIDEBAND``, ``S_SETUP_CARRIER``, ``S_SETUP_DOPPLER``, ``S_SETUP_RATE``
+     - one product each on the serial multiplier (sideband word × D, Doppler × D, Doppler × ratio, code Doppler × D)
+   * - ``S_PRELOAD``
+     - first replica preload, then the passes start
+   * - ``S_PASSES``
+     - main passes back to back, with the setup of the next bin running while the current bin replays
+   * - ``S_DRAIN``
+     - wait for the last pass to leave the lanes, the power unit and the scanner
+   * - ``S_SORT``
+     - sort the peak list and start the post-pass unit
+   * - ``S_POST``
+     - run each post-pass that ``ppy_search_post`` asks for
+   * - ``S_RECORD``
+     - issue the record and the table entry
+
+The serial multiplier takes eight bits of its unsigned operand a clock and
+registers each partial product before the add. A bin setup needs three
+products (the sideband word is formed once per search), which take far
+less than one pass, so the next bin is always ready at its pass boundary.
+
+Main-pass pipeline
+~~~~~~~~~~~~~~~~~~
+
+One snapshot sample a clock goes through the following stages. The pass
+boundary and interval markers travel with the sample, so nothing stops
+between passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Module
+     - Work
+   * - read
+     - ``ppy_search_snapshot``
+     - RAM read at sample / 16 in one of four banks
+   * - replay
+     - ``ppy_search_sequencer``, ``ppy_search_snapshot``
+     - 4-bit code of the sample picked and turned into I and Q levels, markers aligned
+   * - sample
+     - ``ppy_search_lanes``
+     - sample and replica top value registered, segment carrier phases stepped (phase 0 at the first sample of a pass)
+   * - wipe
+     - ``ppy_search_lanes``
+     - carrier wipe with the ±16 cos/sin table, once per segment
+   * - segment
+     - ``ppy_search_lanes``
+     - one broadcast register per segment for sample, replica and markers
+   * - product
+     - ``ppy_search_lanes``
+     - replica stage times wiped sample in each lane
+   * - add
+     - ``ppy_search_lanes``
+     - 28-bit coherent I and Q sums, copied to the capture register at the end of an interval
+
+There are 16 segments (``NUM_SEGMENTS``), so no broadcast register drives
+more than 32 lanes at 512 lanes. Lane *l* takes replica stage *l*, and the
+replica register shifts one stage a clock from the top lane down. At the end
+of a coherent interval every lane copies its sums into its capture register
+in one clock, and the capture chain shifts one lane a clock out of lane 0
+towards the power unit.
+
+``ppy_search_power`` takes one unloaded lane a clock through four stages:
+scale and saturate to 16 bits (and read the lane's old sum), square both
+components (one 16 × 16 product each), add and drop 7 bits, then the
+saturating add and write back. Each pass in flight owns one of two banks,
+each a ``ppy_ram_1r1w`` of ``NUM_LANES`` × 32. The peak scanner
+(``ppy_search_peaks``) reads the finished bank of one pass while the power
+unit fills the other, forms the cell values (both halves added in sideband
+mode), finds local maxima and updates the list of four peaks in two clocks.
+Candidates leave the scanner at least two clocks apart, so a candidate
+never meets a list that the one before it is still changing. The scanner
+also adds every cell into the noise sum and the cell count.
+
+The unload of one interval takes ``NUM_LANES`` clocks and must end before
+the next interval ends, which is why the ACQ check asks for a coherent
+interval of at least ``NUM_LANES`` + 64 samples.
 
 Replica streams
 ~~~~~~~~~~~~~~~
@@ -853,49 +1196,121 @@ Replica streams
 unit feeds the active register one value a clock, and the other fills the
 shadow register for the next pass, either from a new start phase (a new
 bin) or from a copy of the running unit (the next group of the same bin).
-Each unit has up to four fold sub-streams, each with its current and next
-code word read through the search port of the code memory. A sub-stream
-needs a new word every 64 chips, and at one chip a sample that is one word
-every 64 clocks. Even fold 4 with both units busy asks for at most eight
-words in 64 clocks.
+The active register takes the shadow at a pass boundary, marked by the
+``swap`` flag that travels with the samples. Each unit has up to four fold
+sub-streams, each with its current and next code word read through the
+search port of the code memory, the running unit's requests first. A
+sub-stream needs a new word every 64 chips, and at one chip a sample that is
+one word every 64 clocks. Even fold 4 with both units busy asks for at most
+eight words in 64 clocks.
 
-Power and peaks
-~~~~~~~~~~~~~~~
+Lane split
+~~~~~~~~~~
 
-``ppy_search_power`` takes one captured lane a clock through four stages:
-scale and saturate to 16 bits (and read the old sum of the lane), square both
-components (one 16 × 16 product each), add and drop 7 bits, then the
-saturating add and write back. Each pass in flight owns one of two banks,
-each a ``ppy_ram_1r1w`` of ``NUM_LANES`` × 32, and the peak scanner
-(``ppy_search_peaks``) reads the finished bank of one pass while the power
-unit fills the other. The scanner reads the bank in lane order, forms the
-cell values, finds local maxima and updates the list of four peaks in two
-clocks. Two local maxima cannot be adjacent, and a candidate therefore does not
-meet a list that the one before it is still changing.
+The replica register is made of chains of whole segments. The top lane of
+each chain takes its own replica stream, and every segment has its own
+carrier word. ``lane_split_t`` gives the segments per chain and per stream
+(as log2):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Chains
+     - Streams
+     - Carriers
+   * - main
+     - one chain of 16 segments
+     - the fold sum of stream 0
+     - the bin's word
+   * - main, sideband
+     - two chains of 8 segments, both fed by stream 0
+     - the fold sum of stream 0
+     - the bin's word plus and minus the sideband word, one per half
+   * - unfolding, fold *L*
+     - *L* chains of 16 / *L* segments
+     - one unfolded sub-stream per chain
+     - the peak's bin word
+   * - refinement
+     - 16 chains of one segment
+     - stream *i* for segments 4\ *i* to 4\ *i* + 3
+     - the bin word of peak *i* plus one of four offsets
+
+Post-passes
+~~~~~~~~~~~
+
+After ``S_SORT``, ``ppy_search_post`` works out each valid peak's Doppler,
+carrier and rate words with its own serial multiplier and asks the
+sequencer for one unfolding pass per valid peak when fold is above 1, then
+one refinement pass for all peaks. For each pass it sets the lane split,
+the 16 segment carriers and the start phase and rate of each replica stream,
+and the sequencer runs it alone, from a fresh preload to its drain. The
+start phases are reduced modulo len by a compare and one add or subtract a
+clock.
+
+The winners are picked from the finished sums as the power unit writes the
+last interval of the pass, in lane order, without a scan of the bank. An
+unfolding pass has one winner, and a refinement pass has one per peak
+(lanes are grouped by peak from their top two bits). The lowest lane wins
+among equal sums. Last, the unit works out the handoff phase and Doppler of
+each peak, and ``ppy_search_results`` stores them in the table entry when
+the record is issued. A post-pass never reaches the peak scanner, so it adds
+nothing to the noise sum, the cell count or the peak list.
+
+Result table and lookups
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The four table entries are flops: tag, S0, code slot, len, descriptor,
+the valid bits of the peaks and the handoff values of each peak. A record
+without the truncated flag replaces the oldest entry. A lookup from the
+channel manager compares the tag against all four entries, newest first,
+and answers in the next clock. The manager only looks up while it holds a
+TRK, so a lookup can meet a table write in the same clock, and then sees
+the table as it was before that write.
+
+Order with the other units
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The snapshot writer serves only the search. On the primary code table the
+correlator always goes first and host writes come after the search, and
+the checker holds that the replay never waits for a replica value. The ingress
+reports a capture's start (with S0), its end or its abort, and a sample gap
+at any time. The acknowledgment of an accepted ACQ waits for the end of its
+capture, so firmware gets the acknowledgment, then the REC_ACQ record
+(``ACQ_DONE`` rises when it is presented), and a TRK from the result can
+only find it after that.
 
 Timing
 ~~~~~~
 
-A pass takes *N* clocks for *N* snapshot samples. For the full L5 search of
-the requirement (21 bins, 40 groups of 512 phases, *N* = 204,600, spc 2,
-fold 1) the main passes take 840 × 204,600 = 171,864,000 clocks, or
-0.42 s, from the pass formula of the specification. No cycle count has
-been measured.
+A pass takes *N* clocks for *N* snapshot samples, and the main passes run
+back to back. Each post-pass adds its preload and drain to its *N* clocks,
+as the Passes and cycles section of the specification counts them. For the
+full L5 search of the requirement (21 bins, 40 groups of 512 phases, *N* =
+204,600, spc 2, fold 1) the main passes take 840 × 204,600 = 171,864,000
+clocks, or 0.42 s. That figure is the formula, not a measurement.
 
 Checks
 ~~~~~~
 
 ``ppy_search_checker`` holds that acknowledgments, records and code
 requests hold until taken, the queue and the acknowledgment FIFO stay
-within their depths, the replay does not wait for a replica value, the shadow
-is full at each swap, and the scanner does not read the bank being summed.
+within their depths, the replay never waits for a replica value, the shadow
+is full at each swap, the scanner never reads the bank being summed, and
+post-passes start and end with the lane array idle and are never scanned.
+
+``make test-search`` runs the unit at 64 lanes against a NumPy reference
+written from the specification (``dv/unit/search/search_ref.py``), which
+checks every record, acknowledgment and handoff lookup, and all 334 checks
+pass. ``make search-targets`` measures the targets at 512 lanes, and its
+last figures are in the Passes and cycles section of the specification.
 
 Host
 ----
 
 The host (``ppy_host``) is the firmware's view of the block: the AXI4-Lite
-register file, the command queue and dispatcher, the record path and the
-AXI4 write master.
+register file, the command queue and dispatcher, the acknowledgment and
+record path and the AXI4 write master.
 
 Registers
 ~~~~~~~~~
@@ -907,7 +1322,10 @@ written value. A ``CODE_DATA_HI`` write is held until the code memory takes
 the word, and only then does its B response go out. The table write is
 therefore finished when firmware sees the response. Interrupt bits are set
 by events and cleared by writing 1, and an event in the clock of the clear
-wins.
+wins. ``ACQ_DONE`` comes from the search in the clock it presents its
+REC_ACQ record, and ``SYNC_DONE`` is formed in ``ppy_host`` in the clock
+after the arbiter takes a SYNC record. ``STATUS.SNAPSHOT_VALID`` is the
+search's snapshot valid flag.
 
 Command path
 ~~~~~~~~~~~~
@@ -916,28 +1334,84 @@ A push copies the opcode and the six argument words into a 16-entry queue
 (``ppy_host_cmd_queue``, a ``ppy_ram_1r1w`` of 16 × 216 bits, which stays in
 flops) and assigns the command ID. The dispatcher (``ppy_host_dispatch``)
 takes one command at a time through ``DISPATCH_FETCH`` and then
-``DISPATCH_SEND_MGR`` or ``DISPATCH_SEND_ACK``. It makes the checks that
-belong to the host (opcode, channel range, descriptor) and answers failed
-commands itself. With the command in the dispatcher, 17 pushes are taken
-before the first refusal.
+``DISPATCH_SEND_MGR``, ``DISPATCH_SEND_SEARCH`` or ``DISPATCH_SEND_ACK``.
+It makes only the checks that belong to the host and answers failed
+commands itself:
 
-Acknowledgments from the manager and the dispatcher are turned into ACK
-records by ``ppy_host_ack``, which serves the two alternately when both
-wait. The manager input does not wait on the dispatcher, so a dispatcher
-held on the command port of the manager cannot block acknowledgments from
-the manager.
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Host checks
+     - Sent to
+   * - TRK
+     - channel range, descriptor
+     - channel manager
+   * - RECFG, STOP, SYNC
+     - channel range
+     - channel manager
+   * - LATCH
+     - none
+     - channel manager
+   * - ACQ, ABORT
+     - none
+     - search
+   * - any other opcode
+     - none
+     - answered ``BAD_OPCODE`` by the dispatcher
+
+The search is ready again a few clocks after each command, whatever it is
+running, so an ACQ never holds a tracking command behind it for long. With
+the command in the dispatcher, 17 pushes are taken before the first
+refusal.
+
+Acknowledgments from the manager, the search and the dispatcher are turned
+into ACK records by ``ppy_host_ack``, which serves waiting inputs round
+robin, at most one every second clock. No input waits on another, so a
+dispatcher held on the command port of a destination cannot block the
+acknowledgments of that destination.
 
 Record path
 ~~~~~~~~~~~
 
-``ppy_host_record_fifo`` serves the record sources round robin, one record a
-clock, and each stored record takes the next sequence number. The sources
-today are ACK, channel manager (SWAP), correlator (LATCH) and loops (DUMP,
-UPDATE). The search and sync add theirs when they join. A record that finds
-the FIFO full is taken from its source and dropped. Drops are counted, and
-the first free entry after a drop goes to an OVERFLOW record ahead of all
-sources. The FIFO holds 64 records as eight banks of 64 × 64 bits, one per
-beat, and the writer reads a record beat by beat.
+``ppy_host_record_fifo`` serves six record sources round robin, one record
+a clock, and each stored record takes the next sequence number. The grant
+is chosen a clock ahead, so no source's ready depends on another source's
+valid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Source
+     - Records
+   * - 0
+     - ACK former
+     - ACK
+   * - 1
+     - channel manager
+     - SWAP
+   * - 2
+     - correlator
+     - LATCH
+   * - 3
+     - loops
+     - DUMP, UPDATE
+   * - 4
+     - search
+     - ACQ
+   * - 5
+     - sync
+     - SYNC
+
+A record that finds the FIFO full is taken from its source and dropped.
+Drops are counted, and the first free entry after a drop goes to an
+OVERFLOW record ahead of all sources. The FIFO holds 64 records as eight
+banks, one per beat, and the writer reads a record beat by beat. Each bank
+is a ``ppy_ram_1r1w`` of 128 × 64 of which only the lower half is used. A
+bank of exactly 64 words would be 4,096 bits, which the wrapper builds from
+flops, and doubling the depth puts each bank on one register-file macro
+instead (see RAMs and macro mapping).
 
 ``ppy_host_ring_writer`` launches a burst when the ring has room and the
 FIFO has a record, with up to four bursts outstanding. Each of the eight
@@ -956,10 +1430,12 @@ Checks
 responses and master requests hold until taken, ``wlast`` comes exactly on
 the eighth beat, at most four bursts are outstanding, the queue and FIFO
 stay within their depths, each command leaves the dispatcher once and in
-push order, the manager acknowledges only the command it holds, and each
-acknowledgment taken becomes one ACK record.
+push order, only ACQ and ABORT go to the search, the manager acknowledges
+only a command it holds and each once, the search never acknowledges more
+commands than it was given, and each acknowledgment taken becomes one ACK
+record.
 
-``make test-host`` runs 11 tests on each of three seeds, and all 33 pass.
+``make test-host`` runs 13 tests on each of three seeds, and all 39 pass.
 
 Interfaces between units
 ------------------------
@@ -1009,8 +1485,7 @@ Ingress and search
      - a sample gap or front-end reset was seen
 
 Flow control is valid only. Snapshot words come at most one per 16 × D
-input samples, and the search must take each one. At the top level the
-search side is tied off until the search joins.
+input samples, and the search must take each one.
 
 Correlator and code memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1023,7 +1498,7 @@ Correlator and code memory
    * - ``corr_code_prime_valid``, ``corr_code_prime``
      - code settings, chip and secondary index of the next slot, for the idle streamer set
    * - ``corr_code_group_valid``, ``corr_code_group_start``, ``corr_code_group``
-     - chip, fraction bits, mask index, secondary indices and wrap mask of eight samples, with start marking a slot's first group
+     - chip, fraction bits, mask index, secondary indices, wrap mask, and the secondary wipe and polarity after the group's epoch, with start marking a slot's first group
    * - ``code_corr_replica_valid``, ``code_corr_replica``
      - eight replica bits, ``CODE_LATENCY`` (3) clocks after their group
 
@@ -1044,7 +1519,7 @@ Correlator and channel manager
    * - ``corr_mgr_slot_read``, ``corr_mgr_slot_channel``
      - slot read, answered by ``mgr_corr_slot`` in the next clock
    * - ``mgr_corr_slot``
-     - ``chan_slot_t``: enable, task, init fields, active and shadow settings, shadow version and condition, NCO words, latch fields
+     - ``chan_slot_t``: enable, task, init fields, active and shadow settings, shadow version and condition, sync restart mark and secondary advance, NCO words, latch fields
    * - ``corr_mgr_slot_busy``, ``corr_mgr_slot_busy_channel``
      - the busy window of the channel, slot time 0 to 15
    * - ``corr_mgr_swap_valid``, ``corr_mgr_swap``
@@ -1079,11 +1554,11 @@ Correlator to sync
    * - Signal
      - Meaning
    * - ``corr_sync_prompt_valid``, ``corr_sync_prompt``
-     - ``epoch_prompt_t``: prompt I of the code period just ended, epoch time, task, channel
+     - ``epoch_prompt_t``: prompt I of the code period just ended, epoch time, generation, task, channel
 
 Flow control is valid only, at most one prompt per channel per block. The
-sync takes each prompt into its FIFO. At the top level this output is not
-yet used.
+sync looks every prompt up in its job table in the next clock and cannot
+refuse one.
 
 Loops to channel manager
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1097,8 +1572,8 @@ Loops to channel manager
      - ``nco_update_t``: carrier and code words, dump block, task, channel
 
 Flow control is valid and ready. The manager refuses an update only while
-its channel is protected or a TRK is landing on it. An update from a dump of block *b* must land
-before the channel's slot read of block *b* + 1.
+its channel is protected or any TRK is landing. An update from a dump of
+block *b* must land before the channel's slot read of block *b* + 1.
 
 Channel manager and sync
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1109,15 +1584,16 @@ Channel manager and sync
    * - Signal
      - Meaning
    * - ``mgr_sync_job_valid``, ``sync_mgr_job_ready``, ``mgr_sync_job``
-     - ``sync_job_t``: start or cancel a channel's job with its task, slot, length and K
+     - ``sync_job_t``: start or cancel a channel's job with its task, start generation, slot, length and K
    * - ``sync_mgr_long_busy``
      - the spare regions hold a long job
    * - ``sync_mgr_result_valid``, ``mgr_sync_result_ready``, ``sync_mgr_result``
      - ``sync_result_t``: channel, task, delay, polarity, peak and second peak
 
-Flow control is valid and ready. The sync is ready for jobs whenever it is
-out of reset. These ports exist on the sync unit only, and the manager
-side is not yet written.
+Flow control is valid and ready. The sync is ready for jobs, and the
+manager for results, in every clock from the second clock after reset. A
+job is sent only after the swap report of its restart, and a cancel is
+sent ahead of any later job of the channel.
 
 Sync and search to code memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1137,7 +1613,8 @@ Sync and search to code memory
      - the word, one clock after the accept
 
 Flow control is valid and ready, with ready meaning the grant. A request
-holds its address until granted. Both are tied off at the top level today.
+holds its address until granted. On each table the correlator goes
+first and host writes come last.
 
 Host and channel manager
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1173,9 +1650,9 @@ Host and search
      - snapshot state for ``STATUS`` and the ``ACQ_DONE`` event
 
 Flow control is valid and ready. The search takes one command at a time and
-only while its acknowledgment FIFO has room, and the dispatcher may have
-to wait for it. These ports exist on the search only, and the host side is not
-yet written.
+only while its acknowledgment FIFO has room, so the dispatcher waits for
+its check pipeline for a few clocks. ``search_host_acq_done`` is a one-clock
+pulse in the clock the REC_ACQ record is first presented.
 
 Channel manager and search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1191,7 +1668,8 @@ Channel manager and search
      - the answer one clock later, with ``acq_handoff_t`` (reference time, code slot and length, descriptor, chip, fraction, Doppler word)
 
 Flow control is fixed. A lookup is always answered, and found is low for a
-missing tag or an invalid peak. The manager side is not yet written.
+missing tag or an invalid peak. The manager makes one lookup at a time, in
+``EX_DECODE`` of a TRK with from_acq.
 
 Records to the host
 ~~~~~~~~~~~~~~~~~~~
@@ -1213,10 +1691,10 @@ Records to the host
      - DUMP, UPDATE
    * - sync
      - ``sync_host_record_valid``, ``host_sync_record_ready``, ``sync_host_record``
-     - SYNC (not yet connected)
+     - SYNC
    * - search
      - ``search_host_record_valid``, ``host_search_record_ready``, ``search_host_record``
-     - ACQ (not yet connected)
+     - ACQ
 
 A record is a ``record_t`` of 512 bits, one ring slot. The source fills
 everything but the sequence number. Flow control is valid and ready, and a
@@ -1306,6 +1784,30 @@ come from the RTL structs, and tiling is rows × columns.
      - 1 × 2 ``fakeram7_64x256``
      - 8 × 265
      - flops
+   * - channel manager task entries
+     - 1R1W
+     - 48 × 131
+     - 1 × 3 ``fakeregfile_64x64``
+     - 8 × 131
+     - flops
+   * - channel manager settings banks
+     - 1R1W
+     - 96 × 65
+     - 1 × 2 ``fakeregfile_128x64``
+     - 16 × 65
+     - flops
+   * - channel manager NCO words
+     - 1R1W
+     - 48 × 64
+     - flops
+     - 8 × 64
+     - flops
+   * - channel manager follow-on settings
+     - 1R1W
+     - 48 × 55
+     - flops
+     - 8 × 55
+     - flops
    * - sync accumulation pool
      - 1P
      - 8,192 × 19
@@ -1318,12 +1820,12 @@ come from the RTL structs, and tiling is rows × columns.
      - flops
      - 8 × 48
      - flops
-   * - search snapshot
+   * - search snapshot banks (four)
      - 1P
-     - 16,384 × 64
-     - 64 × 1 ``fakeram_256x64``
-     - 16,384 × 64
-     - 64 × 1 ``fakeram_256x64``
+     - 4,096 × 64
+     - 16 × 1 ``fakeram_256x64`` each
+     - 4,096 × 64
+     - 16 × 1 ``fakeram_256x64`` each
    * - search power banks (two)
      - 1R1W
      - 512 × 32
@@ -1338,16 +1840,19 @@ come from the RTL structs, and tiling is rows × columns.
      - flops
    * - host record FIFO banks (eight)
      - 1R1W
-     - 64 × 64
-     - flops
-     - 64 × 64
-     - flops
+     - 128 × 64
+     - 1 ``fakeregfile_128x64`` each
+     - 128 × 64
+     - 1 ``fakeregfile_128x64`` each
 
-Note that the host record FIFO banks are 4,096 bits each, which is not above
-the limit, and the eight of them (32 kbit) are built from flops. At the
-layout size the correlator context and the loops dump FIFO take more macros
-than at the product size, because 8-word RAMs of that width fit the 32-word
-macro poorly.
+The host record FIFO banks are built twice as deep as the FIFO needs. At 64
+words a bank would be exactly 4,096 bits, which is not above the limit, and
+the eight banks (32 kbit) would be flops. The snapshot is split into four
+banks so that no address or enable net of the RAM reaches more than 16
+macros. At the layout size the correlator context and the loops dump FIFO
+take more macros than at the product size, because 8-word RAMs of that
+width fit the 32-word macro poorly. The search result table, the sync job
+table and the channel manager control state are flops at both sizes.
 
 Timing approach
 ---------------
@@ -1385,12 +1890,22 @@ The places where the rule shapes the design:
      - serial shift-add multiply, one 34-bit add a clock, and restoring reducers for the modulo instead of a divide
    * - channel manager checks
      - the length, tcoh and bandwidth products over a 4-stage pipeline, one product deep a stage
+   * - channel manager slot server (``ppy_chan_mgr_store``)
+     - the slot struct is formed from a prefetch buffer and flops, so no RAM read lies between the slot read and the answer
+   * - channel manager wipe writer (``ppy_chan_mgr_sync``)
+     - the channel pick and the follow-on RAM read come one clock before the slot test, which keeps the correlator's slot decode off the RAM address path
    * - sync engine (``ppy_sec_sync_engine``)
      - pool read, lane add and peak compare in separate stages
    * - search power unit (``ppy_search_power``)
      - scale, square, sum and accumulate in four stages, one 16 × 16 square per component in its stage
-   * - search setup (``ppy_search``)
-     - one serial multiplier, eight bits of the operand a clock, with the partial product registered before the add
+   * - search setup and post-passes (``ppy_search_sequencer``, ``ppy_search_post``)
+     - one serial multiplier each, eight bits of the operand a clock, with the partial product registered before the add, and phase reduction modulo len by one add or subtract a clock
+   * - search snapshot (``ppy_search_snapshot``)
+     - capture words registered before the write, and four banks with their own address select
+   * - search replica streams (``ppy_search_replica``)
+     - the next fraction and its carry kept in registers, so the chip step does not wait for the fraction add
+   * - search peak scanner (``ppy_search_peaks``)
+     - the sideband sum and the neighbour compares in separate clocks, and the list update over two clocks
    * - search broadcast (``ppy_search_lanes``)
      - sample, replica value and pass markers registered together once per segment (32 lanes at 512 lanes)
 
