@@ -97,12 +97,14 @@ with ideal clocks and no wires, at 409.2 MHz (2,444 ps):
 
 | unit | worst setup slack | cells | area (um²) | make target |
 | --- | --- | --- | --- | --- |
+| ppy_ingress | +873.8 ps | 4,930 | 1,212.6 | `make synth-unit UNIT=ppy_ingress` |
 | ppy_code_mem | +140.6 ps | 18,628 | 28,110.8 | `make synth-unit UNIT=ppy_code_mem` |
 | ppy_correlator | +717.9 ps | 53,039 | 9,728.9 | `make synth-unit UNIT=ppy_correlator` |
 | ppy_loops | +658.6 ps | 74,802 | 14,464.0 | `make synth-unit UNIT=ppy_loops` |
 | ppy_host | +717.4 ps | 38,829 | 7,659.1 | `make synth-unit UNIT=ppy_host` |
 | ppy_sec_sync | +989.2 ps | 59,782 | 21,272.7 | `make synth-unit UNIT=ppy_sec_sync` |
-| ppy_search at 64 lanes | +418.2 ps | 220,857 | 72,780 | `make synth-unit UNIT=ppy_search UNIT_LANES=64` |
+| ppy_chan_mgr | +249.2 ps | 125,224 | 18,066.0 | `make synth-unit UNIT=ppy_chan_mgr` |
+| ppy_search at 64 lanes | +366.1 ps | 214,490 | 72,322.4 | `make synth-unit UNIT=ppy_search UNIT_LANES=64` |
 
 `make synth` of the whole full-size design and `make pnr` were not run for
 this release (see the known issues).
@@ -117,7 +119,7 @@ this release (see the known issues).
   cover points are not measured, because the testbench has no covergroups.
   `make coverage` takes about 40 minutes, so CI does not run it yet.
 - `make synth` of the full-size design (48 channels, 512 lanes) was not run.
-  The search alone is 220,857 cells at 64 lanes, so the full design is well
+  The search alone is 214,490 cells at 64 lanes, so the full design is well
   over a million cells. Units are timed one at a time with
   `make synth-unit`, the search only at 64 lanes. `make pnr` was not run.
 - At one sample a chip the handoff has no margin against the half-chip rule.
