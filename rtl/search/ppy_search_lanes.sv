@@ -94,14 +94,19 @@ module ppy_search_lanes
   logic [NUM_SEGMENTS-1:0] add_last_q;
   logic [TAG_W-1:0] add_tag_q;
 
-  logic signed [REPLICA_W-1:0] active_q[NUM_LANES];
-  logic signed [REPLICA_W-1:0] shadow_q[NUM_LANES];
-  logic signed [PRODUCT_W-1:0] product_i_q[NUM_LANES];
-  logic signed [PRODUCT_W-1:0] product_q_q[NUM_LANES];
-  logic signed [COHERENT_W-1:0] sum_i_q[NUM_LANES];
-  logic signed [COHERENT_W-1:0] sum_q_q[NUM_LANES];
-  logic signed [COHERENT_W-1:0] capture_i_q[NUM_LANES];
-  logic signed [COHERENT_W-1:0] capture_q_q[NUM_LANES];
+  // Lane registers are packed arrays, so synthesis keeps them as flops rather
+  // than inferring memories over the flow's size limit.
+  typedef logic signed [REPLICA_W-1:0] replica_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [COHERENT_W-1:0] coherent_t;
+  replica_t [NUM_LANES-1:0] active_q;
+  replica_t [NUM_LANES-1:0] shadow_q;
+  product_t [NUM_LANES-1:0] product_i_q;
+  product_t [NUM_LANES-1:0] product_q_q;
+  coherent_t [NUM_LANES-1:0] sum_i_q;
+  coherent_t [NUM_LANES-1:0] sum_q_q;
+  coherent_t [NUM_LANES-1:0] capture_i_q;
+  coherent_t [NUM_LANES-1:0] capture_q_q;
   logic [LANE_W:0] unload_left_q[NUM_SEGMENTS];
   logic [TAG_W-1:0] unload_tag_q;
 
