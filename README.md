@@ -106,8 +106,9 @@ with ideal clocks and no wires, at 409.2 MHz (2,444 ps):
 | ppy_chan_mgr | +249.2 ps | 125,224 | 18,066.0 | `make synth-unit UNIT=ppy_chan_mgr` |
 | ppy_search at 64 lanes | +366.1 ps | 214,490 | 72,322.4 | `make synth-unit UNIT=ppy_search UNIT_LANES=64` |
 
-`make synth` of the whole full-size design and `make pnr` were not run for
-this release (see the known issues).
+`make synth` of the whole full-size design passed the flow's memory check
+and was still mapping when this release was cut, so it has no figures yet.
+`make pnr` was not run (see the known issues).
 
 ## Known issues
 
@@ -118,10 +119,11 @@ this release (see the known issues).
   post-pass, lane and sequencer files are the least covered. The test plan's
   cover points are not measured, because the testbench has no covergroups.
   `make coverage` takes about 40 minutes, so CI does not run it yet.
-- `make synth` of the full-size design (48 channels, 512 lanes) was not run.
-  The search alone is 214,490 cells at 64 lanes, so the full design is well
-  over a million cells. Units are timed one at a time with
-  `make synth-unit`, the search only at 64 lanes. `make pnr` was not run.
+- `make synth` of the full-size design (48 channels, 512 lanes) has no
+  result yet: the run did not finish in the time available. The search
+  alone is 214,490 cells at 64 lanes, so the full design is well over a
+  million cells. Units are timed one at a time with `make synth-unit`, the
+  search only at 64 lanes. `make pnr` was not run.
 - At one sample a chip the handoff has no margin against the half-chip rule.
   Rounding to the nearest lane alone allows half a chip, and a noise-free
   sweep of the reference model reached 0.513 chip.
