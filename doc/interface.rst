@@ -200,7 +200,10 @@ last sample of its interval. A swap at the first epoch of a channel, before
 any interval has opened, writes no dump but still raises the generation and
 writes the SWAP record. The flags and loop settings of a dump are those in
 force before its closing epoch. The dump of a channel belongs to the block that
-contains its closing epoch.
+contains its closing epoch. A dump also carries the early spacing in force
+for its interval and the length in samples of the interval that opens at its
+closing epoch, which is the new settings' when a swap applies at that epoch,
+so the loops can scale an update to the interval it will govern.
 
 Every code epoch that closes a code period also sends the prompt I sum of
 that period to the sync unit (``corr_sync_prompt``), for every running
@@ -1560,6 +1563,10 @@ recorded but not used by the loops.
      - bandwidths *bw* in units of 0.125 Hz (u8)
    * - ``loop.tcoh_samples``
      - interval length *N* in samples (u23), so T = *N* / 40.92 MHz
+   * - ``next_tcoh_samples``
+     - length *N*\ :sub:`next` in samples (u23) of the interval that opens at the dump's closing epoch
+   * - ``early_spacing``
+     - early tap spacing in input samples (u5) in force for the interval
    * - ``carrier_ratio``
      - chips per carrier cycle × 2\ :sup:`32` (u32)
    * - ``flags``

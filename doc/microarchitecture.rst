@@ -1538,7 +1538,7 @@ Correlator to loops
    * - Signal
      - Meaning
    * - ``corr_loops_dump_valid``, ``loops_corr_dump_ready``, ``corr_loops_dump``
-     - ``dump_t``: five complex sums, NCO words, loop settings, carrier ratio, flags, epoch time, generation, task, channel
+     - ``dump_t``: five complex sums, NCO words, loop settings, next interval length, early spacing, carrier ratio, flags, epoch time, generation, task, channel
 
 Flow control is valid and ready. The loops are ready whenever their FIFO of
 ``NUM_CHANNELS`` entries has room, which it always has because at most one

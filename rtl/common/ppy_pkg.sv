@@ -241,6 +241,8 @@ package ppy_pkg;
     complex_sum_t [NUM_TAPS-1:0] sums;
     logic [FREQ_W-1:0]           code_rate;
     logic [FREQ_W-1:0]           carrier_freq;
+    logic [TCOH_SAMPLES_W-1:0]   next_tcoh_samples;
+    logic [SPACING_W-1:0]        early_spacing;
     loop_cfg_t                   loop;
     logic [FREQ_W-1:0]           carrier_ratio;
     logic [FLAGS_W-1:0]          flags;
