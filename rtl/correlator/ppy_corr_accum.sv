@@ -147,6 +147,8 @@ module ppy_corr_accum
       dump_next.carrier_freq = params.carrier_freq;
     end
 
+    dump_next.next_tcoh_samples = swap_here ? params.shadow.loop.tcoh_samples : loop_now.tcoh_samples;
+    dump_next.early_spacing = swapped ? params.shadow.early_spacing : params.active.early_spacing;
     dump_next.loop = loop_now;
     dump_next.carrier_ratio = ratio_now;
     dump_next.flags[FLAG_FIRST_OF_GEN] = first_of_gen;

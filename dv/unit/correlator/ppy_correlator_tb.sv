@@ -487,6 +487,9 @@ module ppy_correlator_tb;
             end
             dump.code_rate = (k == 0) ? m.last_rate : rate;
             dump.carrier_freq = (k == 0) ? m.last_freq : freq;
+            dump.next_tcoh_samples = swap_here ? slot.shadow.loop.tcoh_samples :
+                settings.loop.tcoh_samples;
+            dump.early_spacing = settings.early_spacing;
             dump.loop = settings.loop;
             dump.carrier_ratio = settings.carrier_ratio;
             dump.flags[FLAG_FIRST_OF_GEN] = m.first_of_gen;
