@@ -216,8 +216,7 @@ old generation, and the next one the new generation.
 NCO updates
 ~~~~~~~~~~~
 
-The loops compute new carrier and code words from every dump that is not
-truncated. An update computed from a dump of block *b* takes effect at the
+The loops compute new carrier and code words from every dump. An update computed from a dump of block *b* takes effect at the
 first sample of block *b* + 1 of that channel, exactly. Within a block the
 words never change. An update whose task number is no longer the channel's
 is dropped. After a TRK and until the first update, the channel runs at the
@@ -237,7 +236,7 @@ RECFG accepted between a TRK and its start block applies to the new task.
 
 At the swap epoch the running interval closes. If the epoch ends its last
 period it is a normal dump, otherwise the dump carries the ``TRUNCATED``
-flag and the loops skip it. Either way it is the last record of the old
+flag and the loops ignore its sums. Either way it is the last record of the old
 generation. The new settings (spacings, tcoh, bandwidths) apply from the
 epoch sample on, the generation increments, and a new interval of the new
 ``tcoh`` opens at that epoch. The carrier and code NCOs are not touched by a
@@ -664,8 +663,8 @@ first clock after it rises.
      - delay, polarity, task number and peaks (Secondary sync, Results)
 
 UPDATE records are written only when ``CTRL.UPDATE_RECORDS`` is set. The
-loops write the DUMP record and, unless the dump is truncated, the UPDATE
-record of every dump they receive, also after the channel has been re-tasked
+loops write the DUMP record and the UPDATE record of every dump they
+receive, also after the channel has been re-tasked
 or stopped. The
 ACK of a command carries the channel and the generation after the command.
 The SWAP record and the first dump after it carry the new generation, with
@@ -1558,15 +1557,15 @@ recorded but not used by the loops.
    * - ``sums[TAP_E]``, ``sums[TAP_P]``, ``sums[TAP_L]``
      - early, prompt and late sums E, P, L, each s32 I and Q
    * - ``carrier_freq``, ``code_rate``
-     - NCO words in force for the interval, used to reseed the state
+     - NCO words in force for the interval, used to reseed the state and (``code_rate``) for the spacing factor
    * - ``loop.pll_bw``, ``loop.fll_bw``, ``loop.dll_bw``
      - bandwidths *bw* in units of 0.125 Hz (u8)
    * - ``loop.tcoh_samples``
      - interval length *N* in samples (u23), so T = *N* / 40.92 MHz
    * - ``next_tcoh_samples``
-     - length *N*\ :sub:`next` in samples (u23) of the interval that opens at the dump's closing epoch
+     - length *N*\ :sub:`next` in samples (u23) of the interval that opens at the dump's closing epoch, which the update governs
    * - ``early_spacing``
-     - early tap spacing in input samples (u5) in force for the interval
+     - early tap spacing *d*\ :sub:`1` in input samples (u5) in force for the interval
    * - ``carrier_ratio``
      - chips per carrier cycle × 2\ :sup:`32` (u32)
    * - ``flags``
@@ -1619,9 +1618,9 @@ Order of operations
 Dumps are processed in arrival order. For each dump:
 
 1. A DUMP record is written.
-2. If ``TRUNCATED`` is set the dump is finished. No state changes, no NCO
-   update and no UPDATE record are produced, and the DUMP record carries
-   ``LOOP_SKIPPED`` (flag bit 5).
+2. If ``TRUNCATED`` is set the DUMP record carries ``LOOP_SKIPPED`` (flag
+   bit 5), and the update below runs with *e*\ :sub:`p` = *e*\ :sub:`f` =
+   *e*\ :sub:`d` = 0 (see Interval changes).
 3. The state is reseeded when ``FIRST_OF_TASK`` is set, *valid* is 0, or
    *task* differs from the dump's ``task_id``:
    *F* = sext(``carrier_freq``) << 32, *R* = 0, *C* = ``code_rate`` << 32,
@@ -1631,9 +1630,6 @@ Dumps are processed in arrival order. For each dump:
    written back with *task* = ``task_id``, *valid* = 1 and
    *H*\ :sub:`valid` = 1, and the NCO update and (with
    ``CTRL.UPDATE_RECORDS``) an UPDATE record are produced.
-
-Note that a truncated dump of a new task leaves the old state in place, and
-the task check in step 3 reseeds it on the next dump.
 
 Vector normalization
 ~~~~~~~~~~~~~~~~~~~~
@@ -1722,6 +1718,12 @@ Linear (division). The inputs are the envelopes *m*\ :sub:`E` and
 The quotient is clamp((*z* + 4) >>> 3, -32768, 32767), about
 2\ :sup:`15` · *Y* / *X*. When *X* = 0 the quotient is 0.
 
+Ratio. The inputs are two gain mantissas *Y* and *X* (u16, both in
+[2\ :sup:`15`, 2\ :sup:`16`)). The start is *x* = *X*, *y* = *Y*, *z* = 0, the
+iterations are those of the linear mode, and the ratio is
+rat(*Y*, *X*) = (*z* + 4) >> 3 (u16), about 2\ :sup:`15` · *Y* / *X*. Here *z*
+stays between 0 and 2\ :sup:`19`, so no clamp is needed.
+
 Discriminators
 ~~~~~~~~~~~~~~
 
@@ -1756,7 +1758,9 @@ The DLL quotient is (\|E\| - \|L\|) / (\|E\| + \|L\|) in Q15, which read in
 units of 2\ :sup:`-16` chip is half the normalized envelope difference. This
 equals the code error for early and late taps one chip apart. With taps
 closer together the discriminator slope is lower by the factor
-1 / (2 - 2Δ), where Δ is the early spacing in chips.
+1 / (2 - 2Δ), where Δ = *d*\ :sub:`1` × ``code_rate`` / 2\ :sup:`32` is the
+early spacing in chips. The DLL gains carry the inverse factor (see Gains),
+so the code loop runs at its commanded bandwidth at every spacing.
 
 Gains
 ~~~~~
@@ -1779,9 +1783,10 @@ each loop computes Bn/f\ :sub:`s` and Bn·T as::
   x  = u ⊗ norm(N)
   ux = u ⊗ x
 
-The table row is *j* = min(256, ((*m*\ :sub:`x` >> -(*e*\ :sub:`x` + 10)) + 1) >> 1),
-which is Bn·T × 512 rounded, and *j* = 256 when *e*\ :sub:`x` + 10 ≥ 0. The
-gains are then:
+The index *j* = min(256, ((*m*\ :sub:`x` >> -(*e*\ :sub:`x` + 10)) + 1) >> 1),
+which is Bn·T × 512 rounded, and *j* = 256 when *e*\ :sub:`x` + 10 ≥ 0. It
+selects the coefficients P1[*j*] to S2[*j*] of the correction table below.
+The gains are then:
 
 .. list-table::
    :header-rows: 1
@@ -1789,25 +1794,81 @@ gains are then:
    * - Loop
      - Gains
    * - PLL (third order, *bw* = ``pll_bw``)
-     - *g*\ :sub:`1` = P1[*j*] ⊗ u, *g*\ :sub:`2` = P2[*j*] ⊗ ux, *g*\ :sub:`3` = P3[*j*] ⊗ (ux ⊗ x)
+     - *g*\ :sub:`1` = (P1[*j*] ⊗ u) ⊗ b, *g*\ :sub:`2` = P2[*j*] ⊗ ux, *g*\ :sub:`3` = P3[*j*] ⊗ (ux ⊗ x)
    * - FLL (second order, *bw* = ``fll_bw``)
      - *h*\ :sub:`1` = S1[*j*] ⊗ u, *h*\ :sub:`2` = S2[*j*] ⊗ ux
    * - DLL (second order, *bw* = ``dll_bw``)
-     - *k*\ :sub:`1` = S1[*j*] ⊗ u, *k*\ :sub:`2` = S2[*j*] ⊗ ux
+     - *k*\ :sub:`1` = ((S1[*j*] ⊗ u) ⊗ σ) ⊗ b, *k*\ :sub:`2` = (S2[*j*] ⊗ ux) ⊗ σ
 
 Each loop uses its own *u*, *x* and *j*. A bandwidth of 0 gives zero gains,
-so ``fll_bw`` = 0 turns the FLL off.
+so ``fll_bw`` = 0 turns the FLL off. The interval ratio b and the spacing
+factor σ are defined below.
 
 A gain multiplies a discriminator *d* (s16) in state units as::
 
   T(d, (m, e)) = (d · m) << k       (k = e + 48 >= 0, modulo 2^64)
   T(d, (m, e)) = (d · m) >>> -k     (k < 0)
 
+Spacing factor. The DLL gains are multiplied by σ, about 2 - 2Δ, which
+cancels the slope of the discriminator::
+
+  σ = (clamp(65536 - d1 · (code_rate >> 16), 4096, 65535), -15)
+
+where *d*\ :sub:`1` is ``early_spacing``. Taps one chip apart (Δ = 0.5) give
+σ ≈ 1, and the clamp holds σ at 1/8 for a spacing of 15/16 chip or more,
+where the discriminator has no linear range left. For example, on a
+1.023 Mcps code at 40.92 Msps (``code_rate`` = 107,374,182) with
+*d*\ :sub:`1` = 4 samples, Δ = 0.1 chip and σ = (58984, -15) ≈ 1.8.
+
+Interval changes
+~~~~~~~~~~~~~~~~
+
+The words written by an update stay in force for the interval that opens at
+the dump's closing epoch, *N*\ :sub:`next` samples, and not for the
+dump's own *N*. Two terms depend on that length. The proportional terms
+(*g*\ :sub:`1` and *k*\ :sub:`1`) are a phase correction spread over the
+next interval, so they are scaled by b = *N* / *N*\ :sub:`next`. The rate
+*R* is a change of *F* per update, so it is rescaled by
+a = *N*\ :sub:`next` / *N* when it is stored. *F* and *C* are rates per
+sample and stay as they are, so the NCO words are continuous across a
+change of tcoh or of a bandwidth.
+
+When *N*\ :sub:`next` = *N* or *N*\ :sub:`next` = 0, a = b = (32768, -15),
+which leaves every value unchanged. Otherwise, with
+(*m*\ :sub:`n`, *e*\ :sub:`n`) = norm(*N*\ :sub:`next`) and
+(*m*\ :sub:`c`, *e*\ :sub:`c`) = norm(*N*)::
+
+  a = norm(rat(m_n, m_c)) ⊗ (32768, e_n - e_c - 30)
+  b = norm(rat(m_c, m_n)) ⊗ (32768, e_c - e_n - 30)
+
+A 64-bit state value *V* is multiplied by a gain (*m*, *e*) in four 16-bit
+pieces, *v*\ :sub:`3` = *V*\ [63:48] signed and *v*\ :sub:`k` =
+*V*\ [16\ *k* + 15:16\ *k*] unsigned for *k* = 0 to 2::
+
+  S(V, (m, e)) = sum over k of sh(v_k · m, e + 16k)      modulo 2^64
+  sh(p, s) = p << s  (s >= 0),  p >>> -s  (s < 0)
+
+A truncated dump closes an interval early at a swap, and its sums cover
+only part of an interval. The loops run its update with all three
+discriminators 0, so it only ends the proportional correction of the
+previous update, advances *F* by *R*, rescales *R* to the new interval and
+writes the words. Without this update the previous words would stay in
+force over the whole new interval, and their proportional correction would
+be applied *N*\ :sub:`next` / *N* times over.
+
+For example, at the SYNC follow-on from T = 1 ms to 20 ms the last 1 ms
+dump has *N* = 40,920 and *N*\ :sub:`next` = 818,400, which gives
+a = (40961, -11) ≈ 20.0005 and b = (52430, -20) ≈ 0.0500. With the 10 Hz
+PLL of the example below, *g*\ :sub:`1` = (50399, -36) becomes (40320, -40),
+and a phase error of 0.1 rad corrects 0.17 degree over the 20 ms interval
+rather than 3.4 degrees.
+
 The correction table
 ~~~~~~~~~~~~~~~~~~~~
 
-The table gives, for Bn·T = *j* / 512, the discrete-time gains *K*\ :sub:`i`
-divided by (Bn·T)\ :sup:`i`, so that *g*\ :sub:`i` = *K*\ :sub:`i` / *N*.
+The table gives, for Bn·T = *i* / 32 (rows *i* = 0 to 16), the discrete-time
+gains *K*\ :sub:`i` divided by (Bn·T)\ :sup:`i`, so that *g*\ :sub:`i` =
+*K*\ :sub:`i` / *N*.
 They start from the continuous-time designs (third order: *K*\ :sub:`1` =
 2.4 ω\ :sub:`0`\ T, *K*\ :sub:`2` = 1.1 (ω\ :sub:`0`\ T)\ :sup:`2`,
 *K*\ :sub:`3` = (ω\ :sub:`0`\ T)\ :sup:`3`, ω\ :sub:`0` = Bn / 0.7845; second
@@ -1828,8 +1889,17 @@ response as the second-order phase loop and shares its columns.
 Without the correction the third-order loop of this model has 1.75 times the
 commanded noise bandwidth at Bn·T = 0.2 and is unstable at 0.5.
 
-Each entry is (*m*, *e*) with *m* in [2\ :sup:`15`, 2\ :sup:`16`) and is
-round(*c* · 2\ :sup:`-e`). The generator ``dv/unit/loops/gen_gain_table.py``
+Each entry is round(*c* · 2\ :sup:`14`) of the coefficient *c*, a u16. The
+coefficient at index *j* is interpolated linearly between rows
+*i* = *j* >> 4 and *i* + 1 with *f* = *j* mod 16. For a column with entries
+*t*\ [0] to *t*\ [16]::
+
+  v = t[i] + (((t[i+1] - t[i]) · f) >>> 4)     (i < 16)
+  v = t[16]                                     (i = 16)
+  coefficient = (m_v, e_v - 14)  with (m_v, e_v) = norm(v)
+
+Interpolation between rows 1/32 apart changes no coefficient by more than
+0.6% from its exact value. The generator ``dv/unit/loops/gen_gain_table.py``
 writes the table below and the ROM.
 
 .. csv-table:: Gain table (generated)
@@ -1848,10 +1918,12 @@ With the state after any reseed::
   C'  = C + T(e_d, k2) + dW · carrier_ratio            (s32 times u32)
   Wr  = clamp((C' + T(e_d, k1)) >>> 32, 1, 2^31 - 1)  new code rate word
 
-The state becomes *R*', *F*', *C*', *W*\ :sub:`prev` = *W*\ :sub:`c` and
-*H* = P'. Truncation happens only where the words are formed. Because *C*
-accumulates the carrier word changes times the ratio, the code rate follows
-the carrier as ``carrier_ratio`` · carrier word, as TRK sets it up.
+The state becomes *R* = S(*R*', a), *F*', *C*', *W*\ :sub:`prev` =
+*W*\ :sub:`c` and *H* = P'. Note that *F*' takes the unscaled *R*', because
+that step covers the interval that has just ended. Truncation happens only
+where the words are formed. Because *C* accumulates the carrier word changes
+times the ratio, the code rate follows the carrier as ``carrier_ratio`` ·
+carrier word, as TRK sets it up.
 
 Outputs
 ~~~~~~~
@@ -1866,7 +1938,7 @@ Outputs
    * - DUMP record
      - header with the dump's channel, generation, ``epoch_time`` and flags (plus ``LOOP_SKIPPED`` when truncated), payload as in Records
    * - UPDATE record
-     - header as the DUMP record, beat 2 *W*\ :sub:`c` and *W*\ :sub:`r`, beat 3 *e*\ :sub:`p` and *e*\ :sub:`f`, beat 4 *e*\ :sub:`d`, beat 5 ``dump_block`` + 1
+     - header with the dump's channel, generation, ``epoch_time`` and flags, beat 2 *W*\ :sub:`c` and *W*\ :sub:`r`, beat 3 *e*\ :sub:`p` and *e*\ :sub:`f`, beat 4 *e*\ :sub:`d`, beat 5 ``dump_block`` + 1
 
 The DUMP record of a dump is always written before its UPDATE record.
 
@@ -1875,11 +1947,15 @@ Example
 
 A 10 Hz PLL at T = 1 ms has *bw* = 80 and *N* = 40,920. Then
 u = (33587, -37) ≈ 2.444 × 10\ :sup:`-7`, x = (41942, -22) ≈ 0.0100 and
-*j* = 5. A constant phase error of 0.1 rad is *e*\ :sub:`p` = 1043. The
-first update adds T(*e*\ :sub:`p`, *g*\ :sub:`3`) = 13,998,103 state units
-(0.0033 word LSB) to *R*, and T(*e*\ :sub:`p`, *g*\ :sub:`2`) =
-1,232,275,296 (0.29 word LSB) plus the new *R* to *F*. Both integrators move
-although neither increment reaches one LSB of the word.
+*j* = 5, so *i* = 0 and *f* = 5. The interpolated coefficients are
+P1 = (49171, -14), P2 = (56410, -15) and P3 = (64232, -15), which give
+*g*\ :sub:`1` = (50399, -36), *g*\ :sub:`2` = (37003, -43) and
+*g*\ :sub:`3` = (53930, -50) with *N*\ :sub:`next` = *N*. A constant phase
+error of 0.1 rad is *e*\ :sub:`p` = 1043. The first update adds
+T(*e*\ :sub:`p`, *g*\ :sub:`3`) = 14,062,247 state units (0.0033 word LSB)
+to *R*, and T(*e*\ :sub:`p`, *g*\ :sub:`2`) = 1,235,012,128 (0.29 word LSB)
+plus the new *R* to *F*. Both integrators move although neither increment
+reaches one LSB of the word.
 
 Measured loop behaviour
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1908,7 +1984,7 @@ figures from ``make pll-variance``.
      - within 3% of Bn
      - 0.981, 1.000, 0.999 of Bn
    * - Carrier word change over 49 updates of a held 0.1 rad error at 10 Hz, 1 ms
-     - 18.2 LSB ± 1.5 (from the example above)
+     - 18.1 LSB ± 1.5 (from the example above)
      - 18 LSB
    * - PLL phase-error variance, wiped pilot, T = 20 ms, 10 Hz, 25 and 30 dB-Hz
      - within 15% of (Bn / (C/N0)) · (1 + 1 / (2 · T · C/N0))
