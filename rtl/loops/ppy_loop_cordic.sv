@@ -1,9 +1,15 @@
-// Pipelined CORDIC, one iteration a stage, shared by the loop discriminators
+// Pipelined CORDIC shared by the loop discriminators
 //
+// Eight stages run the 16 iterations in two passes: an operation enters at
+// stage 0, runs iterations 0 to 7, then loops back and runs 8 to 15 on the
+// same stages. A new operation is refused (busy) in the clock before a
+// looped-back one takes stage 0, so the unit accepts up to eight operations
+// in any sixteen clocks.
 // Vectoring mode returns the angle of (x, y) in 2^-16 cycle and the magnitude
 // times the CORDIC gain. The two-quadrant form folds the left half-plane onto
 // the right without adding half a cycle, which gives the Costas arctangent.
-// Linear mode divides the early-minus-late envelope difference by the sum.
+// Linear mode divides the early-minus-late envelope difference by the sum,
+// and the ratio form divides two unsigned mantissas for the interval ratios.
 module ppy_loop_cordic
   import ppy_loops_pkg::*;
 #(
@@ -14,6 +20,7 @@ module ppy_loop_cordic
 
     input logic                       in_valid,
     input logic                       in_linear,
+    input logic                       in_ratio,
     input logic                       in_four_quadrant,
     input logic signed [  NORM_W-1:0] in_x,
     input logic signed [  NORM_W-1:0] in_y,
@@ -21,16 +28,17 @@ module ppy_loop_cordic
     input logic        [CORDIC_W-2:0] in_mag_late,
     input logic        [   TAG_W-1:0] in_tag,
 
+    output logic                       busy,
     output logic                       out_valid,
     output logic signed [ ANGLE_W-1:0] out_result,
     output logic        [CORDIC_W-2:0] out_magnitude,
     output logic        [   TAG_W-1:0] out_tag
 );
 
-  localparam int STAGES = CORDIC_ITERATIONS;
+  localparam int STAGES = CORDIC_ITERATIONS / 2;
 
   // atan(2^-i) in 2^-20 cycle
-  localparam logic [CORDIC_W-1:0] ATAN_TABLE[STAGES] = '{
+  localparam logic [CORDIC_W-1:0] ATAN_TABLE[CORDIC_ITERATIONS] = '{
       20'd131072,
       20'd77376,
       20'd40884,
@@ -50,7 +58,9 @@ module ppy_loop_cordic
   };
 
   logic                       valid_q       [STAGES+1];
+  logic                       pass_q        [STAGES+1];
   logic                       linear_q      [STAGES+1];
+  logic                       ratio_q       [STAGES+1];
   logic                       zero_q        [STAGES+1];
   logic signed [CORDIC_W-1:0] x_q           [STAGES+1];
   logic signed [CORDIC_W-1:0] y_q           [STAGES+1];
@@ -71,7 +81,10 @@ module ppy_loop_cordic
     envelope_sum = $signed({2'b00, in_mag_early}) + $signed({2'b00, in_mag_late});
     envelope_diff = $signed({2'b00, in_mag_early}) - $signed({2'b00, in_mag_late});
     start_z = '0;
-    if (in_linear) begin
+    if (in_ratio) begin
+      start_x = CORDIC_W'(unsigned'(in_x));
+      start_y = CORDIC_W'(unsigned'(in_y));
+    end else if (in_linear) begin
       start_x = envelope_sum[CORDIC_W:1];
       start_y = envelope_diff[CORDIC_W:1];
     end else begin
@@ -93,7 +106,8 @@ module ppy_loop_cordic
   always_ff @(posedge clk) begin
     if (in_valid) begin
       linear_q[0] <= in_linear;
-      zero_q[0]   <= in_linear && (envelope_sum == 0);
+      ratio_q[0]  <= in_ratio;
+      zero_q[0]   <= in_linear && !in_ratio && (envelope_sum == 0);
       x_q[0]      <= start_x;
       y_q[0]      <= start_y;
       z_q[0]      <= start_z;
@@ -101,8 +115,23 @@ module ppy_loop_cordic
     end
   end
 
+  // Stage 0 takes a looped-back operation ahead of a new one
+  logic loop_back;
+
+  assign loop_back = valid_q[STAGES] && !pass_q[STAGES];
+  assign busy = valid_q[STAGES-1] && !pass_q[STAGES-1];
+
   // Iterations
   for (genvar i = 0; i < STAGES; i++) begin : g_stage
+    logic                       stage_valid;
+    logic                       stage_pass;
+    logic                       stage_linear;
+    logic                       stage_ratio;
+    logic                       stage_zero;
+    logic signed [CORDIC_W-1:0] stage_x;
+    logic signed [CORDIC_W-1:0] stage_y;
+    logic        [CORDIC_W-1:0] stage_z;
+    logic        [   TAG_W-1:0] stage_tag;
     logic signed [CORDIC_W-1:0] x_shifted;
     logic signed [CORDIC_W-1:0] y_shifted;
     logic        [CORDIC_W-1:0] z_step;
@@ -110,35 +139,67 @@ module ppy_loop_cordic
     logic signed [CORDIC_W-1:0] next_y;
     logic        [CORDIC_W-1:0] next_z;
 
+    if (i == 0) begin : g_entry
+      always_comb begin
+        stage_valid  = loop_back || valid_q[0];
+        stage_pass   = loop_back;
+        stage_linear = loop_back ? linear_q[STAGES] : linear_q[0];
+        stage_ratio  = loop_back ? ratio_q[STAGES] : ratio_q[0];
+        stage_zero   = loop_back ? zero_q[STAGES] : zero_q[0];
+        stage_x      = loop_back ? x_q[STAGES] : x_q[0];
+        stage_y      = loop_back ? y_q[STAGES] : y_q[0];
+        stage_z      = loop_back ? z_q[STAGES] : z_q[0];
+        stage_tag    = loop_back ? tag_q[STAGES] : tag_q[0];
+      end
+    end else begin : g_inner
+      always_comb begin
+        stage_valid  = valid_q[i];
+        stage_pass   = pass_q[i];
+        stage_linear = linear_q[i];
+        stage_ratio  = ratio_q[i];
+        stage_zero   = zero_q[i];
+        stage_x      = x_q[i];
+        stage_y      = y_q[i];
+        stage_z      = z_q[i];
+        stage_tag    = tag_q[i];
+      end
+    end
+
     always_comb begin
-      x_shifted = x_q[i] >>> i;
-      y_shifted = y_q[i] >>> i;
-      z_step = linear_q[i] ? (CORDIC_W'(1) << (18 - i)) : ATAN_TABLE[i];
-      next_x = x_q[i];
-      if (!y_q[i][CORDIC_W-1]) begin
-        if (!linear_q[i]) next_x = x_q[i] + y_shifted;
-        next_y = y_q[i] - x_shifted;
-        next_z = z_q[i] + z_step;
+      x_shifted = stage_pass ? (stage_x >>> (i + STAGES)) : (stage_x >>> i);
+      y_shifted = stage_pass ? (stage_y >>> (i + STAGES)) : (stage_y >>> i);
+      if (stage_linear) begin
+        z_step = stage_pass ? (CORDIC_W'(1) << (18 - i - STAGES)) : (CORDIC_W'(1) << (18 - i));
       end else begin
-        if (!linear_q[i]) next_x = x_q[i] - y_shifted;
-        next_y = y_q[i] + x_shifted;
-        next_z = z_q[i] - z_step;
+        z_step = stage_pass ? ATAN_TABLE[i+STAGES] : ATAN_TABLE[i];
+      end
+      next_x = stage_x;
+      if (!stage_y[CORDIC_W-1]) begin
+        if (!stage_linear) next_x = stage_x + y_shifted;
+        next_y = stage_y - x_shifted;
+        next_z = stage_z + z_step;
+      end else begin
+        if (!stage_linear) next_x = stage_x - y_shifted;
+        next_y = stage_y + x_shifted;
+        next_z = stage_z - z_step;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) valid_q[i+1] <= 1'b0;
-      else valid_q[i+1] <= valid_q[i];
+      else valid_q[i+1] <= stage_valid;
     end
 
     always_ff @(posedge clk) begin
-      if (valid_q[i]) begin
-        linear_q[i+1] <= linear_q[i];
-        zero_q[i+1]   <= zero_q[i];
+      if (stage_valid) begin
+        pass_q[i+1]   <= stage_pass;
+        linear_q[i+1] <= stage_linear;
+        ratio_q[i+1]  <= stage_ratio;
+        zero_q[i+1]   <= stage_zero;
         x_q[i+1]      <= next_x;
         y_q[i+1]      <= next_y;
         z_q[i+1]      <= next_z;
-        tag_q[i+1]    <= tag_q[i];
+        tag_q[i+1]    <= stage_tag;
       end
     end
   end
@@ -149,12 +210,18 @@ module ppy_loop_cordic
   logic        [CORDIC_W-1:0] angle_rounded;
   // verilator lint_on UNUSEDSIGNAL
   logic signed [CORDIC_W-1:0] quotient_rounded;
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [CORDIC_W-1:0] ratio_rounded;
+  // verilator lint_on UNUSEDSIGNAL
   logic signed [ ANGLE_W-1:0] result;
 
+  // The ratio is unsigned and below 2^16, so it takes the result field whole.
   always_comb begin
     angle_rounded = z_q[STAGES] + CORDIC_W'(8);
     quotient_rounded = ($signed(z_q[STAGES]) + 20'sd4) >>> 3;
+    ratio_rounded = (z_q[STAGES] + CORDIC_W'(4)) >> 3;
     if (!linear_q[STAGES]) result = angle_rounded[CORDIC_W-1:4];
+    else if (ratio_q[STAGES]) result = ANGLE_W'(ratio_rounded);
     else if (zero_q[STAGES]) result = '0;
     else if (quotient_rounded > 32767) result = 16'sd32767;
     else if (quotient_rounded < -32768) result = -16'sd32768;
@@ -163,11 +230,11 @@ module ppy_loop_cordic
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_valid <= 1'b0;
-    else out_valid <= valid_q[STAGES];
+    else out_valid <= valid_q[STAGES] && pass_q[STAGES];
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[STAGES]) begin
+    if (valid_q[STAGES] && pass_q[STAGES]) begin
       out_result    <= result;
       out_magnitude <= x_q[STAGES][CORDIC_W-2:0];
       out_tag       <= tag_q[STAGES];

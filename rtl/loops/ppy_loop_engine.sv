@@ -1,10 +1,11 @@
 // Loop update engine: one micro-program per dump on shared arithmetic units
 //
-// A fixed program of about 70 operations runs over a small register file and
+// A fixed program of 80 operations runs over a small register file and
 // four pipelined units (multiplier, adder, gain table, CORDIC). Operations
 // issue in order, one a clock, and wait only for their own operands, so
-// independent steps overlap in the unit pipelines. Each unit holds at most one
-// 16x16 product or one wide add per stage.
+// independent steps overlap in the unit pipelines. The dump and state inputs
+// are read in place, and each register keeps only its own width and the
+// write ports of the units that the program sends to it.
 module ppy_loop_engine
   import ppy_pkg::*;
   import ppy_loops_pkg::*;
@@ -21,8 +22,12 @@ module ppy_loop_engine
     input  logic         [          BW_W-1:0] start_fll_bw,
     input  logic         [          BW_W-1:0] start_dll_bw,
     input  logic         [TCOH_SAMPLES_W-1:0] start_samples,
+    input  logic         [TCOH_SAMPLES_W-1:0] start_next_samples,
+    input  logic         [              20:0] start_spacing_product,
     input  logic         [              31:0] start_ratio,
     input  logic                              start_wiped,
+    input  logic                              start_truncated,
+    input  logic                              start_same_interval,
     input  loop_state_t                       start_state,
     input  logic                              start_fll_enable,
 
@@ -35,7 +40,7 @@ module ppy_loop_engine
     output loop_state_t        done_state
 );
 
-  localparam int PROGRAM_LENGTH = 68;
+  localparam int PROGRAM_LENGTH = 80;
   localparam int PC_W = $clog2(PROGRAM_LENGTH);
   localparam int TERM_OFFSET = 48;
   localparam int PF_W = EXP_W + MANT_W;
@@ -46,99 +51,88 @@ module ppy_loop_engine
     op = '{opcode, dest, source_a, source_b, field_a, field_b, shift};
   endfunction
 
-  // Program
+  // Program, ordered so that independent steps fill the gaps of the unit
+  // pipelines; the order follows the data dependences only
   localparam micro_op_t PROGRAM[PROGRAM_LENGTH] = '{
-      // normalization and bandwidth terms
-      op
-      (
-          OP_NORM_PROMPT, R_PROMPT_NORM, R_PROMPT, R_ZERO
-      ),
-      op(OP_NORM_EARLY_LATE, R_EL_NORM, R_EARLY_LATE_E, R_EARLY_LATE_L),
+      op(OP_NORM_PROMPT, R_PROMPT_NORM, R_PROMPT, R_ZERO),
       op(OP_PF_MUL, R_U_PLL, R_BW_PLL, R_SCALE),
       op(OP_PF_MUL, R_U_FLL, R_BW_FLL, R_SCALE),
-      op(OP_PF_MUL, R_U_DLL, R_BW_DLL, R_SCALE),
-      // prompt angle and envelopes
-      op
-      (
-          OP_VECTOR_PLL, R_PLL_ANGLE, R_PROMPT_NORM, R_ZERO
-      ),
-      op(OP_VECTOR_MAG, R_MAG_E, R_EL_NORM, R_ZERO, FIELD_LOW_S),
-      op(OP_VECTOR_MAG, R_MAG_L, R_EL_NORM, R_ZERO, FIELD_HIGH_S),
-      // FLL cross and dot
-      op
-      (
-          OP_IMUL, R_TEMP0, R_PROMPT_NORM, R_HISTORY, FIELD_LOW_S, FIELD_LOW_S
-      ),
+      op(OP_NORM_EARLY_LATE, R_EL_NORM, R_EARLY, R_LATE),
+      op(OP_IMUL, R_TEMP0, R_PROMPT_NORM, R_HISTORY),
       op(OP_IMUL, R_TEMP1, R_PROMPT_NORM, R_HISTORY, FIELD_HIGH_S, FIELD_HIGH_S),
       op(OP_IMUL, R_TEMP2, R_PROMPT_NORM, R_HISTORY, FIELD_HIGH_S, FIELD_LOW_S),
       op(OP_IMUL, R_TEMP3, R_PROMPT_NORM, R_HISTORY, FIELD_LOW_S, FIELD_HIGH_S),
-      op(OP_PF_MUL, R_X_PLL, R_U_PLL, R_SAMPLES),
-      op(OP_PF_MUL, R_X_FLL, R_U_FLL, R_SAMPLES),
-      op(OP_PF_MUL, R_X_DLL, R_U_DLL, R_SAMPLES),
+      op(OP_VECTOR_PLL, R_PLL_ANGLE, R_PROMPT_NORM, R_ZERO),
       op(OP_ADD, R_TEMP0, R_TEMP0, R_TEMP1),
+      op(OP_PF_MUL, R_X_PLL, R_U_PLL, R_SAMPLES),
       op(OP_SUB, R_TEMP2, R_TEMP2, R_TEMP3),
+      op(OP_PF_MUL, R_X_FLL, R_U_FLL, R_SAMPLES),
+      op(OP_RATIO, R_SHRINK, R_SAMPLES, R_NEXT_SAMPLES, FIELD_HIGH_S, FIELD_LOW_S),
+      op(OP_ROW, R_ROW_PLL, R_X_PLL, R_ZERO),
       op(OP_NORM_PAIR, R_CROSS_DOT, R_TEMP2, R_TEMP0),
-      op(OP_VECTOR_FLL, R_FLL_ANGLE, R_CROSS_DOT, R_ZERO),
-      // gains
-      op
-      (
-          OP_ROW, R_ROW_PLL, R_X_PLL, R_ZERO
-      ),
       op(OP_ROW, R_ROW_FLL, R_X_FLL, R_ZERO),
-      op(OP_ROW, R_ROW_DLL, R_X_DLL, R_ZERO),
       op(OP_PF_MUL, R_UX_PLL, R_U_PLL, R_X_PLL),
+      op(OP_VECTOR_MAG, R_MAG_E, R_EL_NORM, R_ZERO),
+      op(OP_VECTOR_FLL, R_FLL_ANGLE, R_CROSS_DOT, R_ZERO),
+      op(OP_VECTOR_MAG, R_MAG_L, R_EL_NORM, R_ZERO, FIELD_HIGH_S, FIELD_LOW_S),
       op(OP_PF_MUL, R_UX_FLL, R_U_FLL, R_X_FLL),
-      op(OP_PF_MUL, R_UX_DLL, R_U_DLL, R_X_DLL),
       op(OP_PF_MUL, R_UXX_PLL, R_UX_PLL, R_X_PLL),
-      op(OP_COEFF, R_G1, R_ROW_PLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_P1),
       op(OP_COEFF, R_G2, R_ROW_PLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_P2),
       op(OP_COEFF, R_G3, R_ROW_PLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_P3),
       op(OP_COEFF, R_H1, R_ROW_FLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S1),
       op(OP_COEFF, R_H2, R_ROW_FLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S2),
-      op(OP_COEFF, R_K1, R_ROW_DLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S1),
-      op(OP_COEFF, R_K2, R_ROW_DLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S2),
-      op(OP_PF_MUL, R_G1, R_G1, R_U_PLL),
       op(OP_PF_MUL, R_G2, R_G2, R_UX_PLL),
       op(OP_PF_MUL, R_G3, R_G3, R_UXX_PLL),
       op(OP_PF_MUL, R_H1, R_H1, R_U_FLL),
       op(OP_PF_MUL, R_H2, R_H2, R_UX_FLL),
-      op(OP_PF_MUL, R_K1, R_K1, R_U_DLL),
-      op(OP_PF_MUL, R_K2, R_K2, R_UX_DLL),
-      op(OP_LINEAR, R_DLL_ERROR, R_MAG_E, R_MAG_L),
-      // carrier filter
-      op
-      (
-          OP_TERM, R_TEMP0, R_PLL_ANGLE, R_G3
-      ),
-      op(OP_TERM, R_TEMP1, R_FLL_ANGLE, R_H2),
+      op(OP_COEFF, R_G1, R_ROW_PLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_P1),
+      op(OP_TERM, R_TEMP0, R_PLL_ANGLE, R_G3),
       op(OP_TERM, R_TEMP2, R_PLL_ANGLE, R_G2),
-      op(OP_TERM, R_TEMP3, R_FLL_ANGLE, R_H1),
-      op(OP_ADD, R_RATE, R_RATE, R_TEMP0),
-      op(OP_ADD, R_RATE, R_RATE, R_TEMP1),
-      op(OP_ADD, R_FREQ, R_FREQ, R_TEMP2),
-      op(OP_ADD, R_FREQ, R_FREQ, R_TEMP3),
+      op(OP_RATIO, R_GROW, R_NEXT_SAMPLES, R_SAMPLES),
+      op(OP_PF_MUL, R_U_DLL, R_BW_DLL, R_SCALE),
+      op(OP_PF_MUL, R_G1, R_G1, R_U_PLL),
       op(OP_ADD, R_FREQ, R_FREQ, R_RATE),
-      op(OP_TERM, R_TEMP0, R_PLL_ANGLE, R_G1),
-      op(OP_ADD, R_CARRIER_WORD, R_FREQ, R_TEMP0),
-      op(OP_HIGH_WORD, R_CARRIER_WORD, R_CARRIER_WORD, R_ZERO),
-      // code filter with carrier aiding
-      op
-      (
-          OP_DIFF_WORD, R_CARRIER_STEP, R_CARRIER_WORD, R_LAST_CARRIER
-      ),
-      op(OP_IMUL, R_TEMP0, R_CARRIER_STEP, R_RATIO, FIELD_LOW_U, FIELD_LOW_U, 0),
-      op(OP_IMUL, R_TEMP1, R_CARRIER_STEP, R_RATIO, FIELD_LOW_U, FIELD_HIGH_U, 16),
-      op(OP_IMUL, R_TEMP2, R_CARRIER_STEP, R_RATIO, FIELD_HIGH_S, FIELD_LOW_U, 16),
-      op(OP_IMUL, R_TEMP3, R_CARRIER_STEP, R_RATIO, FIELD_HIGH_S, FIELD_HIGH_U, 32),
+      op(OP_TERM, R_TEMP1, R_FLL_ANGLE, R_H2),
+      op(OP_TERM, R_TEMP3, R_FLL_ANGLE, R_H1),
+      op(OP_PF_MUL, R_X_DLL, R_U_DLL, R_SAMPLES),
+      op(OP_PF_MUL, R_G1, R_G1, R_SHRINK),
+      op(OP_ADD, R_TEMP0, R_TEMP0, R_TEMP1),
+      op(OP_ADD, R_TEMP2, R_TEMP2, R_TEMP3),
+      op(OP_LINEAR, R_DLL_ERROR, R_MAG_E, R_MAG_L),
+      op(OP_ROW, R_ROW_DLL, R_X_DLL, R_ZERO),
+      op(OP_TERM, R_TEMP4, R_PLL_ANGLE, R_G1),
+      op(OP_ADD, R_TEMP2, R_TEMP0, R_TEMP2),
+      op(OP_PF_MUL, R_UX_DLL, R_U_DLL, R_X_DLL),
+      op(OP_COEFF, R_K2, R_ROW_DLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S2),
+      op(OP_ADD, R_RATE, R_RATE, R_TEMP0),
+      op(OP_ADD, R_FREQ, R_FREQ, R_TEMP2),
+      op(OP_COEFF, R_K1, R_ROW_DLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S1),
+      op(OP_PF_MUL, R_K2, R_K2, R_UX_DLL),
+      op(OP_CHUNK, R_TEMP3, R_RATE, R_GROW, FIELD_LOW_S, FIELD_LOW_S, 6'd16),
+      op(OP_ADD, R_CARRIER_WORD, R_FREQ, R_TEMP4),
+      op(OP_PF_MUL, R_K1, R_K1, R_U_DLL),
+      op(OP_PF_MUL, R_K2, R_K2, R_SIGMA),
+      op(OP_CHUNK, R_TEMP1, R_RATE, R_GROW, FIELD_LOW_S, FIELD_LOW_S, 6'd0),
+      op(OP_DIFF_WORD, R_CARRIER_STEP, R_CARRIER_WORD, R_LAST_CARRIER),
+      op(OP_PF_MUL, R_K1, R_K1, R_SIGMA),
+      op(OP_CHUNK, R_TEMP5, R_RATE, R_GROW, FIELD_LOW_S, FIELD_LOW_S, 6'd32),
+      op(OP_CHUNK, R_TEMP0, R_RATE, R_GROW, FIELD_LOW_S, FIELD_LOW_S, 6'd48),
+      op(OP_IMUL, R_TEMP2, R_CARRIER_STEP, R_RATIO, FIELD_LOW_U, FIELD_LOW_U, 6'd0),
+      op(OP_IMUL, R_TEMP4, R_CARRIER_STEP, R_RATIO, FIELD_LOW_U, FIELD_HIGH_U, 6'd16),
+      op(OP_IMUL, R_TEMP6, R_CARRIER_STEP, R_RATIO, FIELD_HIGH_S, FIELD_LOW_U, 6'd16),
       op(OP_TERM, R_CODE_WORD, R_DLL_ERROR, R_K2),
+      op(OP_PF_MUL, R_K1, R_K1, R_SHRINK),
+      op(OP_ADD, R_TEMP2, R_TEMP2, R_TEMP4),
+      op(OP_ADD, R_TEMP1, R_TEMP1, R_TEMP3),
+      op(OP_IMUL, R_TEMP3, R_CARRIER_STEP, R_RATIO, FIELD_HIGH_S, FIELD_HIGH_U, 6'd32),
       op(OP_ADD, R_CODE, R_CODE, R_CODE_WORD),
-      op(OP_ADD, R_CODE, R_CODE, R_TEMP0),
-      op(OP_ADD, R_CODE, R_CODE, R_TEMP1),
+      op(OP_ADD, R_TEMP5, R_TEMP5, R_TEMP0),
+      op(OP_TERM, R_TEMP4, R_DLL_ERROR, R_K1),
+      op(OP_ADD, R_TEMP6, R_TEMP6, R_TEMP3),
+      op(OP_ADD, R_RATE, R_TEMP1, R_TEMP5),
+      op(OP_ADD, R_TEMP2, R_TEMP2, R_TEMP6),
       op(OP_ADD, R_CODE, R_CODE, R_TEMP2),
-      op(OP_ADD, R_CODE, R_CODE, R_TEMP3),
-      op(OP_TERM, R_CODE_WORD, R_DLL_ERROR, R_K1),
-      op(OP_ADD, R_CODE_WORD, R_CODE, R_CODE_WORD),
-      op(OP_CLAMP_RATE, R_CODE_WORD, R_CODE_WORD, R_ZERO),
+      op(OP_CLAMP_RATE, R_CODE_WORD, R_CODE, R_TEMP4),
       op(OP_END, R_ZERO, R_ZERO, R_ZERO)
   };
 
@@ -161,6 +155,51 @@ module ppy_loop_engine
 
   localparam program_head_t PROGRAM_HEAD = program_heads();
   localparam program_tail_t PROGRAM_TAIL = program_tails();
+
+  // Register use by the program, so that synthesis keeps only the read and
+  // write paths that some operation takes
+  typedef enum int {
+    UNIT_MUL,
+    UNIT_ALU,
+    UNIT_TABLE,
+    UNIT_CORDIC
+  } unit_e;
+
+  function automatic unit_e unit_of(micro_opcode_e opcode);
+    case (opcode)
+      OP_PF_MUL, OP_TERM, OP_IMUL, OP_CHUNK: return UNIT_MUL;
+      OP_COEFF: return UNIT_TABLE;
+      OP_VECTOR_MAG, OP_VECTOR_PLL, OP_VECTOR_FLL, OP_LINEAR, OP_RATIO: return UNIT_CORDIC;
+      default: return UNIT_ALU;
+    endcase
+  endfunction
+
+  typedef logic [NUM_REGS-1:0] reg_mask_t;
+
+  function automatic reg_mask_t written_by(unit_e unit);
+    written_by = '0;
+    for (int k = 0; k < PROGRAM_LENGTH; k++) begin
+      if (PROGRAM[k].opcode != OP_END && unit_of(PROGRAM[k].opcode) == unit)
+        written_by[PROGRAM[k].dest] = 1'b1;
+    end
+  endfunction
+
+  function automatic reg_mask_t read_as_a();
+    read_as_a = '0;
+    for (int k = 0; k < PROGRAM_LENGTH; k++) read_as_a[PROGRAM[k].source_a] = 1'b1;
+  endfunction
+
+  function automatic reg_mask_t read_as_b();
+    read_as_b = '0;
+    for (int k = 0; k < PROGRAM_LENGTH; k++) read_as_b[PROGRAM[k].source_b] = 1'b1;
+  endfunction
+
+  localparam reg_mask_t WRITE_MUL = written_by(UNIT_MUL);
+  localparam reg_mask_t WRITE_ALU = written_by(UNIT_ALU);
+  localparam reg_mask_t WRITE_TABLE = written_by(UNIT_TABLE);
+  localparam reg_mask_t WRITE_CORDIC = written_by(UNIT_CORDIC);
+  localparam reg_mask_t READ_A = read_as_a();
+  localparam reg_mask_t READ_B = read_as_b();
 
   function automatic logic [63:0] pf_word(pf_t value);
     return {{(64 - PF_W) {1'b0}}, value};
@@ -187,32 +226,64 @@ module ppy_loop_engine
   endfunction
 
   // Register file and issue
-  logic      [        63:0] regs         [NUM_REGS];
-  logic      [NUM_REGS-1:0] pending;
-  logic                     running;
-  logic      [    PC_W-1:0] pc;
-  micro_op_t                current;
-  logic      [        63:0] operand_a;
-  logic      [        63:0] operand_b;
-  logic                     hazard;
-  logic                     issue;
-  logic                     issue_mul;
-  logic                     issue_alu;
-  logic                     issue_table;
-  logic                     issue_cordic;
-  logic                     fll_enable;
-  logic                     wiped;
+  logic        [        63:0] regs             [NUM_REGS];
+  logic        [NUM_REGS-1:0] pending;
+  logic                       running;
+  logic        [    PC_W-1:0] pc;
+  micro_op_t                  current;
+  logic        [        63:0] operand_a;
+  logic        [        63:0] operand_b;
+  logic                       hazard;
+  logic                       cordic_busy;
+  logic                       issue;
+  logic                       issue_mul;
+  logic                       issue_alu;
+  logic                       issue_table;
+  logic                       issue_cordic;
+  logic                       fll_enable;
+  logic                       wiped;
+  logic                       truncated;
+  logic                       same_interval;
+  logic signed [   EXP_W-1:0] ratio_exponent;
+  pf_t                        sigma;
+  logic signed [        22:0] sigma_difference;
+  pf_t                        start_sigma;
+
+  // Inputs read in place
+  assign regs[R_ZERO]         = '0;
+  assign regs[R_PROMPT]       = start_prompt;
+  assign regs[R_EARLY]        = start_early;
+  assign regs[R_LATE]         = start_late;
+  assign regs[R_HISTORY]      = {32'd0, start_state.history_q, start_state.history_i};
+  assign regs[R_BW_PLL]       = pf_word(pf_norm(32'(start_pll_bw)));
+  assign regs[R_BW_FLL]       = pf_word(pf_norm(32'(start_fll_bw)));
+  assign regs[R_BW_DLL]       = pf_word(pf_norm(32'(start_dll_bw)));
+  assign regs[R_SAMPLES]      = pf_word(pf_norm(32'(start_samples)));
+  assign regs[R_NEXT_SAMPLES] = pf_word(pf_norm(32'(start_next_samples)));
+  assign regs[R_SCALE]        = pf_word(PF_BANDWIDTH_SCALE);
+  assign regs[R_LAST_CARRIER] = {32'd0, start_state.last_carrier};
+  assign regs[R_RATIO]        = {32'd0, start_ratio};
+  assign regs[R_SIGMA]        = pf_word(sigma);
+
+  // Operand selection as an AND-OR over the registers that the program reads
+  always_comb begin
+    operand_a = '0;
+    operand_b = '0;
+    for (int r = 0; r < NUM_REGS; r++) begin
+      if (READ_A[r] && current.source_a == reg_e'(r)) operand_a |= regs[r];
+      if (READ_B[r] && current.source_b == reg_e'(r)) operand_b |= regs[r];
+    end
+  end
 
   assign current = micro_op_t'({PROGRAM_HEAD[pc], PROGRAM_TAIL[pc]});
-  assign operand_a = regs[current.source_a];
-  assign operand_b = regs[current.source_b];
   assign hazard = pending[current.source_a] || pending[current.source_b] || pending[current.dest];
-  assign issue = running && (current.opcode != OP_END) && !hazard;
-  assign issue_mul = issue && (current.opcode inside {OP_PF_MUL, OP_TERM, OP_IMUL});
+  assign issue = running && (current.opcode != OP_END) && !hazard && !((unit_of(
+      current.opcode
+  ) == UNIT_CORDIC) && cordic_busy);
+  assign issue_mul = issue && (unit_of(current.opcode) == UNIT_MUL);
   assign issue_table = issue && (current.opcode == OP_COEFF);
-  assign issue_cordic = issue && (current.opcode inside {OP_VECTOR_MAG, OP_VECTOR_PLL, OP_VECTOR_FLL,
-                                                         OP_LINEAR});
-  assign issue_alu = issue && !issue_mul && !issue_table && !issue_cordic;
+  assign issue_cordic = issue && (unit_of(current.opcode) == UNIT_CORDIC);
+  assign issue_alu = issue && (unit_of(current.opcode) == UNIT_ALU);
   assign idle = !running;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -229,10 +300,23 @@ module ppy_loop_engine
     end
   end
 
+  // Spacing factor and the exponent of the interval ratio, fixed for the dump
+  always_comb begin
+    sigma_difference = 23'(SPACING_FULL) - 23'(start_spacing_product);
+    start_sigma.exponent = -EXP_W'(15);
+    if (sigma_difference < 23'(SPACING_MIN)) start_sigma.mantissa = MANT_W'(SPACING_MIN);
+    else if (sigma_difference > 23'(SPACING_MAX)) start_sigma.mantissa = MANT_W'(SPACING_MAX);
+    else start_sigma.mantissa = sigma_difference[MANT_W-1:0];
+  end
+
   always_ff @(posedge clk) begin
     if (start && !running) begin
-      fll_enable <= start_fll_enable;
-      wiped      <= start_wiped;
+      fll_enable     <= start_fll_enable;
+      wiped          <= start_wiped;
+      truncated      <= start_truncated;
+      same_interval  <= start_same_interval;
+      sigma          <= start_sigma;
+      ratio_exponent <= regs[R_NEXT_SAMPLES][PF_W-1:MANT_W] - regs[R_SAMPLES][PF_W-1:MANT_W];
     end
   end
 
@@ -242,7 +326,7 @@ module ppy_loop_engine
   logic                 mul_valid_q   [3];
   micro_opcode_e        mul_opcode_q  [3];
   reg_e                 mul_dest_q    [3];
-  logic          [31:0] mul_a_q;
+  logic          [63:0] mul_a_q;
   logic          [31:0] mul_b_q;
   field_e               mul_field_a_q;
   field_e               mul_field_b_q;
@@ -255,6 +339,7 @@ module ppy_loop_engine
   logic signed   [16:0] factor_a;
   logic signed   [16:0] factor_b;
   logic signed   [11:0] scale;
+  logic          [15:0] chunk;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,7 +355,7 @@ module ppy_loop_engine
     if (issue_mul) begin
       mul_opcode_q[0] <= current.opcode;
       mul_dest_q[0]   <= current.dest;
-      mul_a_q         <= operand_a[31:0];
+      mul_a_q         <= operand_a;
       mul_b_q         <= operand_b[31:0];
       mul_field_a_q   <= current.field_a;
       mul_field_b_q   <= current.field_b;
@@ -281,6 +366,7 @@ module ppy_loop_engine
   always_comb begin
     mul_pf_a = pf_t'(mul_a_q[PF_W-1:0]);
     mul_pf_b = pf_t'(mul_b_q[PF_W-1:0]);
+    chunk = mul_a_q[mul_shift_q[5:4]*16+:16];
     unique case (mul_opcode_q[0])
       OP_PF_MUL: begin
         factor_a = {1'b0, mul_pf_a.mantissa};
@@ -288,12 +374,18 @@ module ppy_loop_engine
         scale = 12'(mul_pf_a.exponent) + 12'(mul_pf_b.exponent);
       end
       OP_TERM: begin
-        factor_a = field(mul_a_q, FIELD_LOW_S);
+        factor_a = field(mul_a_q[31:0], FIELD_LOW_S);
         factor_b = {1'b0, mul_pf_b.mantissa};
         scale = 12'(mul_pf_b.exponent) + 12'(TERM_OFFSET);
       end
+      // The top piece of a 64-bit value is signed, the others unsigned.
+      OP_CHUNK: begin
+        factor_a = {(mul_shift_q[5:4] == 2'd3) && chunk[15], chunk};
+        factor_b = {1'b0, mul_pf_b.mantissa};
+        scale = 12'(mul_pf_b.exponent) + 12'(mul_shift_q);
+      end
       default: begin
-        factor_a = field(mul_a_q, mul_field_a_q);
+        factor_a = field(mul_a_q[31:0], mul_field_a_q);
         factor_b = field(mul_b_q, mul_field_b_q);
         scale = 12'(mul_shift_q);
       end
@@ -402,15 +494,14 @@ module ppy_loop_engine
       if (norm_max[n-1]) norm_shift = 7'(n - 15);
     end
 
-    word_diff = alu_a_q[31:0] - alu_b_q[31:0];
+    word_diff = alu_a_q[63:32] - alu_b_q[31:0];
     row_pf = pf_t'(alu_a_q[PF_W-1:0]);
     row_shift = -(12'(row_pf.exponent) + 12'sd10);
     unique case (alu_opcode_q[0])
       OP_ADD: alu_sum = alu_a_q + alu_b_q;
       OP_SUB: alu_sum = alu_a_q - alu_b_q;
-      OP_HIGH_WORD: alu_sum = {{32{alu_a_q[63]}}, alu_a_q[63:32]};
       OP_DIFF_WORD: alu_sum = {{32{word_diff[31]}}, word_diff};
-      OP_CLAMP_RATE: alu_sum = alu_a_q;
+      OP_CLAMP_RATE: alu_sum = alu_a_q + alu_b_q;
       OP_ROW: begin
         if (row_shift <= 0) alu_sum = 64'd512;
         else if (row_shift > 16) alu_sum = '0;
@@ -461,18 +552,25 @@ module ppy_loop_engine
     end
   end
 
-  // Gain table: registered banks, then bank select
-  logic        table_valid_q  [2];
-  reg_e        table_dest_q   [2];
-  pf_t         table_value;
-  logic [63:0] table_result_q;
+  // Gain table: registered row and step, interpolation, normalization
+  logic                                       table_valid_q    [3];
+  reg_e                                       table_dest_q     [3];
+  logic        [            TABLE_STEP_W-1:0] table_fraction_q;
+  logic        [           TABLE_VALUE_W-1:0] table_base;
+  logic signed [           TABLE_VALUE_W-1:0] table_step;
+  logic        [           TABLE_VALUE_W-1:0] table_base_q;
+  logic signed [TABLE_VALUE_W+TABLE_STEP_W:0] table_offset_q;
+  logic        [           TABLE_VALUE_W-1:0] table_value;
+  pf_t                                        table_pf;
+  logic        [                        63:0] table_result_q;
 
   ppy_loop_gain_table u_gain_table (
       .clk   (clk),
       .enable(issue_table),
-      .row   (operand_a[TABLE_ROW_W-1:0]),
+      .row   (operand_a[TABLE_ROW_W-1:TABLE_STEP_W]),
       .coeff (current.shift[$clog2(NUM_COEFFS)-1:0]),
-      .value (table_value)
+      .base  (table_base),
+      .step  (table_step)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -481,29 +579,79 @@ module ppy_loop_engine
     end else begin
       table_valid_q[0] <= issue_table;
       table_valid_q[1] <= table_valid_q[0];
+      table_valid_q[2] <= table_valid_q[1];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue_table) table_dest_q[0] <= current.dest;
+    if (issue_table) begin
+      table_dest_q[0]  <= current.dest;
+      table_fraction_q <= operand_a[TABLE_STEP_W-1:0];
+    end
     if (table_valid_q[0]) begin
       table_dest_q[1] <= table_dest_q[0];
-      table_result_q  <= pf_word(table_value);
+      table_base_q    <= table_base;
+      table_offset_q  <= table_step * $signed({1'b0, table_fraction_q});
+    end
+    if (table_valid_q[1]) begin
+      table_dest_q[2] <= table_dest_q[1];
+      table_result_q  <= pf_word(table_pf);
     end
   end
 
+  always_comb begin
+    table_value = TABLE_VALUE_W'($signed({1'b0, table_base_q}) + (table_offset_q >>> TABLE_STEP_W));
+    table_pf = pf_norm(32'(table_value));
+    table_pf.exponent = table_pf.exponent - EXP_W'(TABLE_FRACTION);
+  end
+
   // CORDIC
-  localparam int TAG_W = $bits(reg_e) + 1;
+  typedef enum logic [1:0] {
+    KIND_ANGLE,
+    KIND_MAGNITUDE,
+    KIND_RATIO
+  } cordic_kind_e;
 
-  logic                       cordic_high_half;
-  logic                       cordic_out_valid;
-  logic signed [ ANGLE_W-1:0] cordic_result;
-  logic        [CORDIC_W-2:0] cordic_magnitude;
-  logic        [   TAG_W-1:0] cordic_tag;
-  reg_e                       cordic_dest;
-  logic                       cordic_zero;
+  localparam int TAG_W = $bits(reg_e) + 4;
 
-  assign cordic_high_half = (current.field_a == FIELD_HIGH_S);
+  logic                        cordic_high_half;
+  logic                        cordic_inverse_in;
+  logic                        cordic_ratio;
+  logic                        cordic_zero_in;
+  cordic_kind_e                cordic_kind_in;
+  logic signed  [  NORM_W-1:0] cordic_x;
+  logic signed  [  NORM_W-1:0] cordic_y;
+  logic                        cordic_out_valid;
+  logic signed  [ ANGLE_W-1:0] cordic_result;
+  logic         [CORDIC_W-2:0] cordic_magnitude;
+  logic         [   TAG_W-1:0] cordic_tag;
+  reg_e                        cordic_dest;
+  cordic_kind_e                cordic_kind;
+  logic                        cordic_zero;
+  logic                        cordic_inverse;
+  logic         [        63:0] cordic_value;
+  pf_t                         ratio_pf;
+
+  always_comb begin
+    cordic_high_half = (current.field_a == FIELD_HIGH_S);
+    cordic_inverse_in = cordic_high_half;
+    cordic_ratio = (current.opcode == OP_RATIO);
+    if (cordic_ratio) begin
+      cordic_x = operand_b[MANT_W-1:0];
+      cordic_y = operand_a[MANT_W-1:0];
+    end else if (cordic_high_half) begin
+      cordic_x = operand_a[47:32];
+      cordic_y = operand_a[63:48];
+    end else begin
+      cordic_x = operand_a[15:0];
+      cordic_y = operand_a[31:16];
+    end
+    cordic_zero_in = ((current.opcode == OP_VECTOR_FLL) && !fll_enable) ||
+                     (truncated && (current.opcode inside {OP_VECTOR_PLL, OP_VECTOR_FLL, OP_LINEAR}));
+    if (current.opcode == OP_VECTOR_MAG) cordic_kind_in = KIND_MAGNITUDE;
+    else if (cordic_ratio) cordic_kind_in = KIND_RATIO;
+    else cordic_kind_in = KIND_ANGLE;
+  end
 
   ppy_loop_cordic #(
       .TAG_W(TAG_W)
@@ -511,20 +659,34 @@ module ppy_loop_engine
       .clk             (clk),
       .rst_n           (rst_n),
       .in_valid        (issue_cordic),
-      .in_linear       (current.opcode == OP_LINEAR),
+      .in_linear       (current.opcode inside {OP_LINEAR, OP_RATIO}),
+      .in_ratio        (cordic_ratio),
       .in_four_quadrant(wiped && (current.opcode != OP_VECTOR_MAG)),
-      .in_x            (cordic_high_half ? operand_a[47:32] : operand_a[15:0]),
-      .in_y            (cordic_high_half ? operand_a[63:48] : operand_a[31:16]),
-      .in_mag_early    (operand_a[32+:CORDIC_W-1]),
-      .in_mag_late     (operand_b[32+:CORDIC_W-1]),
-      .in_tag          ({current.dest, (current.opcode == OP_VECTOR_FLL) && !fll_enable}),
+      .in_x            (cordic_x),
+      .in_y            (cordic_y),
+      .in_mag_early    (operand_a[CORDIC_W-2:0]),
+      .in_mag_late     (operand_b[CORDIC_W-2:0]),
+      .in_tag          ({current.dest, cordic_kind_in, cordic_zero_in, cordic_inverse_in}),
+      .busy            (cordic_busy),
       .out_valid       (cordic_out_valid),
       .out_result      (cordic_result),
       .out_magnitude   (cordic_magnitude),
       .out_tag         (cordic_tag)
   );
 
-  assign {cordic_dest, cordic_zero} = cordic_tag;
+  assign {cordic_dest, cordic_kind, cordic_zero, cordic_inverse} = cordic_tag;
+
+  // The ratio op with the high field gives N / N_next, the other N_next / N.
+  always_comb begin
+    ratio_pf = pf_norm(32'(unsigned'(cordic_result)));
+    ratio_pf.exponent = ratio_pf.exponent - EXP_W'(15) +
+                        (cordic_inverse ? -ratio_exponent : ratio_exponent);
+    if (same_interval) ratio_pf = PF_ONE;
+    if (cordic_zero) cordic_value = '0;
+    else if (cordic_kind == KIND_MAGNITUDE) cordic_value = 64'(cordic_magnitude);
+    else if (cordic_kind == KIND_RATIO) cordic_value = pf_word(ratio_pf);
+    else cordic_value = 64'(unsigned'(cordic_result));
+  end
 
   // Register writes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -535,43 +697,34 @@ module ppy_loop_engine
         if (issue && (current.dest == reg_e'(r)) && (r != int'(R_ZERO))) pending[r] <= 1'b1;
         else if ((mul_valid_q[2] && mul_dest_q[2] == reg_e'(r)) ||
                  (alu_valid_q[2] && alu_dest_q[2] == reg_e'(r)) ||
-                 (table_valid_q[1] && table_dest_q[1] == reg_e'(r)) ||
+                 (table_valid_q[2] && table_dest_q[2] == reg_e'(r)) ||
                  (cordic_out_valid && cordic_dest == reg_e'(r)))
           pending[r] <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (start && !running) begin
-      regs[R_ZERO]         <= '0;
-      regs[R_PROMPT]       <= start_prompt;
-      regs[R_EARLY_LATE_E] <= start_early;
-      regs[R_EARLY_LATE_L] <= start_late;
-      regs[R_HISTORY]      <= {32'd0, start_state.history_q, start_state.history_i};
-      regs[R_BW_PLL]       <= pf_word(pf_norm(32'(start_pll_bw)));
-      regs[R_BW_FLL]       <= pf_word(pf_norm(32'(start_fll_bw)));
-      regs[R_BW_DLL]       <= pf_word(pf_norm(32'(start_dll_bw)));
-      regs[R_SAMPLES]      <= pf_word(pf_norm(32'(start_samples)));
-      regs[R_SCALE]        <= pf_word(PF_BANDWIDTH_SCALE);
-      regs[R_FREQ]         <= start_state.freq_integrator;
-      regs[R_RATE]         <= start_state.freq_rate;
-      regs[R_CODE]         <= start_state.code_integrator;
-      regs[R_LAST_CARRIER] <= {32'd0, start_state.last_carrier};
-      regs[R_RATIO]        <= {32'd0, start_ratio};
+  for (genvar r = FIRST_STORED_REG; r < NUM_REGS; r++) begin : g_reg
+    localparam int W = reg_width(reg_e'(r));
+    logic [W-1:0] value_q;
+
+    always_ff @(posedge clk) begin
+      if (start && !running && (r == int'(R_FREQ))) value_q <= W'(start_state.freq_integrator);
+      if (start && !running && (r == int'(R_RATE))) value_q <= W'(start_state.freq_rate);
+      if (start && !running && (r == int'(R_CODE))) value_q <= W'(start_state.code_integrator);
+      if (WRITE_MUL[r] && mul_valid_q[2] && mul_dest_q[2] == reg_e'(r)) value_q <= W'(mul_result_q);
+      if (WRITE_ALU[r] && alu_valid_q[2] && alu_dest_q[2] == reg_e'(r)) value_q <= W'(alu_result_q);
+      if (WRITE_TABLE[r] && table_valid_q[2] && table_dest_q[2] == reg_e'(r))
+        value_q <= W'(table_result_q);
+      if (WRITE_CORDIC[r] && cordic_out_valid && cordic_dest == reg_e'(r))
+        value_q <= W'(cordic_value);
     end
-    for (int r = 1; r < NUM_REGS; r++) begin
-      if (mul_valid_q[2] && mul_dest_q[2] == reg_e'(r)) regs[r] <= mul_result_q;
-      if (alu_valid_q[2] && alu_dest_q[2] == reg_e'(r)) regs[r] <= alu_result_q;
-      if (table_valid_q[1] && table_dest_q[1] == reg_e'(r)) regs[r] <= table_result_q;
-      if (cordic_out_valid && cordic_dest == reg_e'(r)) begin
-        regs[r] <= cordic_zero ? '0 : {13'd0, cordic_magnitude, {16{cordic_result[15]}}, cordic_result};
-      end
-    end
+
+    assign regs[r] = 64'(value_q);
   end
 
   // Results
-  assign done_carrier_word = regs[R_CARRIER_WORD][31:0];
+  assign done_carrier_word = regs[R_CARRIER_WORD][63:32];
   assign done_code_word = regs[R_CODE_WORD][31:0];
   assign done_pll_error = regs[R_PLL_ANGLE][15:0];
   assign done_fll_error = regs[R_FLL_ANGLE][15:0];
@@ -582,7 +735,7 @@ module ppy_loop_engine
     done_state.freq_integrator = regs[R_FREQ];
     done_state.freq_rate       = regs[R_RATE];
     done_state.code_integrator = regs[R_CODE];
-    done_state.last_carrier    = regs[R_CARRIER_WORD][31:0];
+    done_state.last_carrier    = regs[R_CARRIER_WORD][63:32];
     done_state.history_i       = regs[R_PROMPT_NORM][15:0];
     done_state.history_q       = regs[R_PROMPT_NORM][31:16];
     done_state.history_valid   = 1'b1;

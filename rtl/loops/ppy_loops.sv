@@ -2,8 +2,9 @@
 //
 // Dumps queue in a RAM FIFO that holds one block's worth, so the correlator
 // is never refused. Each dump is read with its channel's filter state, sent
-// to the host as a DUMP record, and, unless truncated, run through the loop
-// engine, which returns the NCO update, the new state and an UPDATE record.
+// to the host as a DUMP record and run through the loop engine, which returns
+// the NCO update, the new state and an UPDATE record. A truncated dump runs
+// with its discriminators held at zero.
 module ppy_loops
   import ppy_pkg::*;
   import ppy_loops_pkg::*;
@@ -106,7 +107,7 @@ module ppy_loops
       unique case (control)
         S_IDLE:  if (dump_pop) control <= S_DUMP;
         S_DUMP:  control <= S_STATE;
-        S_STATE: control <= dump_q.flags[FLAG_TRUNCATED] ? S_IDLE : S_START;
+        S_STATE: control <= S_START;
         S_START: control <= S_RUN;
         S_RUN:   if (engine_done) control <= S_IDLE;
         default: control <= S_IDLE;
@@ -120,7 +121,7 @@ module ppy_loops
   end
 
   assign engine_start = (control == S_START);
-  assign finish = ((control == S_STATE) && dump_q.flags[FLAG_TRUNCATED]) || engine_done;
+  assign finish = engine_done;
 
   // Channel state
   logic        [NUM_CHANNELS-1:0] state_valid;
@@ -130,6 +131,8 @@ module ppy_loops
   loop_state_t                    done_state;
   logic                           reseed;
   logic                           fll_enable_q;
+  logic                           same_interval_q;
+  logic        [            20:0] spacing_product_q;
 
   ppy_ram_1p #(
       .DEPTH(NUM_CHANNELS),
@@ -155,8 +158,11 @@ module ppy_loops
 
   always_ff @(posedge core_clk) begin
     if (control == S_STATE) begin
-      state_q      <= reseed ? state_seed : state_read;
+      state_q <= reseed ? state_seed : state_read;
       fll_enable_q <= !reseed && state_read.history_valid && !dump_q.flags[FLAG_FIRST_OF_GEN];
+      same_interval_q <= (dump_q.next_tcoh_samples == dump_q.loop.tcoh_samples) ||
+                         (dump_q.next_tcoh_samples == '0);
+      spacing_product_q <= 21'(dump_q.early_spacing) * 21'(dump_q.code_rate[31:16]);
     end
   end
 
@@ -174,28 +180,32 @@ module ppy_loops
   loop_state_t        engine_state;
 
   ppy_loop_engine u_engine (
-      .clk              (core_clk),
-      .rst_n            (core_rst_n),
-      .start            (engine_start),
-      .idle             (engine_idle),
-      .start_prompt     (dump_q.sums[TAP_P]),
-      .start_early      (dump_q.sums[TAP_E]),
-      .start_late       (dump_q.sums[TAP_L]),
-      .start_pll_bw     (dump_q.loop.pll_bw),
-      .start_fll_bw     (dump_q.loop.fll_bw),
-      .start_dll_bw     (dump_q.loop.dll_bw),
-      .start_samples    (dump_q.loop.tcoh_samples),
-      .start_ratio      (dump_q.carrier_ratio),
-      .start_wiped      (dump_q.flags[FLAG_WIPED]),
-      .start_state      (state_q),
-      .start_fll_enable (fll_enable_q),
-      .done             (engine_done),
-      .done_carrier_word(carrier_word),
-      .done_code_word   (code_word),
-      .done_pll_error   (pll_error),
-      .done_fll_error   (fll_error),
-      .done_dll_error   (dll_error),
-      .done_state       (engine_state)
+      .clk                  (core_clk),
+      .rst_n                (core_rst_n),
+      .start                (engine_start),
+      .idle                 (engine_idle),
+      .start_prompt         (dump_q.sums[TAP_P]),
+      .start_early          (dump_q.sums[TAP_E]),
+      .start_late           (dump_q.sums[TAP_L]),
+      .start_pll_bw         (dump_q.loop.pll_bw),
+      .start_fll_bw         (dump_q.loop.fll_bw),
+      .start_dll_bw         (dump_q.loop.dll_bw),
+      .start_samples        (dump_q.loop.tcoh_samples),
+      .start_next_samples   (dump_q.next_tcoh_samples),
+      .start_spacing_product(spacing_product_q),
+      .start_ratio          (dump_q.carrier_ratio),
+      .start_wiped          (dump_q.flags[FLAG_WIPED]),
+      .start_truncated      (dump_q.flags[FLAG_TRUNCATED]),
+      .start_same_interval  (same_interval_q),
+      .start_state          (state_q),
+      .start_fll_enable     (fll_enable_q),
+      .done                 (engine_done),
+      .done_carrier_word    (carrier_word),
+      .done_code_word       (code_word),
+      .done_pll_error       (pll_error),
+      .done_fll_error       (fll_error),
+      .done_dll_error       (dll_error),
+      .done_state           (engine_state)
   );
 
   always_comb begin

@@ -12,14 +12,26 @@ package ppy_loops_pkg;
   // 1 / (8 * 40.92 MHz) in 0.125 Hz bandwidth units
   localparam pf_t PF_BANDWIDTH_SCALE = '{exponent: -10'sd44, mantissa: 16'd53740};
 
-  // Gain table
+  // Gain table: 17 rows over Bn*T, entries are coefficients times 2^14
   localparam int TABLE_ROW_W = 9;
+  localparam int TABLE_INDEX_W = 5;
+  localparam int TABLE_STEP_W = 4;
+  localparam int TABLE_VALUE_W = 16;
+  localparam int TABLE_FRACTION = 14;
   localparam int NUM_COEFFS = 5;
   localparam logic [5:0] COEFF_P1 = 6'd0;
   localparam logic [5:0] COEFF_P2 = 6'd1;
   localparam logic [5:0] COEFF_P3 = 6'd2;
   localparam logic [5:0] COEFF_S1 = 6'd3;
   localparam logic [5:0] COEFF_S2 = 6'd4;
+
+  // Gain of exactly one, used when the interval length does not change
+  localparam pf_t PF_ONE = '{exponent: -10'sd15, mantissa: 16'd32768};
+
+  // Spacing factor limits
+  localparam int SPACING_FULL = 65536;
+  localparam int SPACING_MIN = 4096;
+  localparam int SPACING_MAX = 65535;
 
   // CORDIC
   localparam int CORDIC_ITERATIONS = 16;
@@ -39,23 +51,26 @@ package ppy_loops_pkg;
     logic [7:0]         task_id;
   } loop_state_t;
 
-  // Micro-program registers
+  // Micro-program registers. The first group are the dump and state inputs,
+  // which are read in place and never written.
   typedef enum logic [5:0] {
     R_ZERO,
     R_PROMPT,
-    R_EARLY_LATE_E,
-    R_EARLY_LATE_L,
+    R_EARLY,
+    R_LATE,
     R_HISTORY,
     R_BW_PLL,
     R_BW_FLL,
     R_BW_DLL,
     R_SAMPLES,
+    R_NEXT_SAMPLES,
     R_SCALE,
+    R_LAST_CARRIER,
+    R_RATIO,
+    R_SIGMA,
     R_FREQ,
     R_RATE,
     R_CODE,
-    R_LAST_CARRIER,
-    R_RATIO,
     R_PROMPT_NORM,
     R_EL_NORM,
     R_PLL_ANGLE,
@@ -67,7 +82,12 @@ package ppy_loops_pkg;
     R_TEMP1,
     R_TEMP2,
     R_TEMP3,
+    R_TEMP4,
+    R_TEMP5,
+    R_TEMP6,
     R_CROSS_DOT,
+    R_GROW,
+    R_SHRINK,
     R_U_PLL,
     R_U_FLL,
     R_U_DLL,
@@ -92,7 +112,22 @@ package ppy_loops_pkg;
     R_CARRIER_STEP,
     R_CODE_WORD
   } reg_e;
-  localparam int NUM_REGS = 50;
+  localparam int NUM_REGS = 57;
+  localparam int FIRST_STORED_REG = 14;
+
+  // Stored width of each register, in reg_e order
+  function automatic int reg_width(reg_e r);
+    case (r)
+      R_FREQ, R_RATE, R_CODE, R_EL_NORM, R_TEMP0, R_TEMP1, R_TEMP2, R_TEMP3, R_TEMP4, R_TEMP5,
+          R_TEMP6, R_CARRIER_WORD, R_CODE_WORD:
+      return 64;
+      R_PROMPT_NORM, R_CROSS_DOT, R_CARRIER_STEP: return 32;
+      R_MAG_E, R_MAG_L: return CORDIC_W - 1;
+      R_PLL_ANGLE, R_FLL_ANGLE, R_DLL_ERROR: return ANGLE_W;
+      R_ROW_PLL, R_ROW_FLL, R_ROW_DLL: return TABLE_ROW_W;
+      default: return EXP_W + MANT_W;
+    endcase
+  endfunction
 
   typedef enum logic [4:0] {
     OP_END,
@@ -100,10 +135,10 @@ package ppy_loops_pkg;
     OP_PF_MUL,
     OP_TERM,
     OP_IMUL,
+    OP_CHUNK,
     // adder
     OP_ADD,
     OP_SUB,
-    OP_HIGH_WORD,
     OP_DIFF_WORD,
     OP_CLAMP_RATE,
     OP_ROW,
@@ -116,7 +151,8 @@ package ppy_loops_pkg;
     OP_VECTOR_MAG,
     OP_VECTOR_PLL,
     OP_VECTOR_FLL,
-    OP_LINEAR
+    OP_LINEAR,
+    OP_RATIO
   } micro_opcode_e;
 
   // Operand fields of OP_IMUL and the half select of OP_VECTOR_MAG
