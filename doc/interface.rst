@@ -1829,9 +1829,12 @@ dump's own *N*. Two terms depend on that length. The proportional terms
 (*g*\ :sub:`1` and *k*\ :sub:`1`) are a phase correction spread over the
 next interval, so they are scaled by b = *N* / *N*\ :sub:`next`. The rate
 *R* is a change of *F* per update, so it is rescaled by
-a = *N*\ :sub:`next` / *N* when it is stored. *F* and *C* are rates per
-sample and stay as they are, so the NCO words are continuous across a
-change of tcoh or of a bandwidth.
+a = *N*\ :sub:`next` / *N* when it is stored. In steady state *F* is the
+frequency at the middle of the interval it governs, and the middle of the
+next interval lies (*N* + *N*\ :sub:`next`) / 2 samples ahead, so *F*
+advances by the mean of the rate before and after the rescale. *F* and *C*
+are rates per sample and stay as they are, so the NCO words are continuous
+across a change of tcoh or of a bandwidth.
 
 When *N*\ :sub:`next` = *N* or *N*\ :sub:`next` = 0, a = b = (32768, -15),
 which leaves every value unchanged. Otherwise, with
@@ -1851,8 +1854,8 @@ pieces, *v*\ :sub:`3` = *V*\ [63:48] signed and *v*\ :sub:`k` =
 A truncated dump closes an interval early at a swap, and its sums cover
 only part of an interval. The loops run its update with all three
 discriminators 0, so it only ends the proportional correction of the
-previous update, advances *F* by *R*, rescales *R* to the new interval and
-writes the words. Without this update the previous words would stay in
+previous update, advances *F* by the mean rate, rescales *R* to the new
+interval and writes the words. Without this update the previous words would stay in
 force over the whole new interval, and their proportional correction would
 be applied *N*\ :sub:`next` / *N* times over.
 
@@ -1862,6 +1865,16 @@ a = (40961, -11) ≈ 20.0005 and b = (52430, -20) ≈ 0.0500. With the 10 Hz
 PLL of the example below, *g*\ :sub:`1` = (50399, -36) becomes (40320, -40),
 and a phase error of 0.1 rad corrects 0.17 degree over the 20 ms interval
 rather than 3.4 degrees.
+
+Under a constant Doppler rate a tcoh change still leaves one transient that
+no phase-continuous NCO can avoid. A constant word over an interval of *T*
+seconds has a mean phase error of zero only when the interval opens
+ρ\ *T*\ :sup:`2` / 12 cycles behind the signal, for a rate ρ in Hz/s. A
+change from *T*\ :sub:`old` to *T*\ :sub:`new` therefore starts the first new
+interval with a mean error of about ρ (*T*\ :sub:`new`\ :sup:`2` -
+*T*\ :sub:`old`\ :sup:`2`) / 12 cycles, which the loop then removes at its own
+bandwidth. At 51 Hz/s (1 g on L1) this is 0.0016 cycle (0.6 degree) for
+1 ms to 20 ms and 0.041 cycle (15 degrees) for 20 ms to 100 ms.
 
 The correction table
 ~~~~~~~~~~~~~~~~~~~~
@@ -1912,16 +1925,17 @@ Filter update
 With the state after any reseed::
 
   R'  = R + T(e_p, g3) + T(e_f, h2)
-  F'  = F + T(e_p, g2) + T(e_f, h1) + R'
+  R'' = S(R', a)
+  F'  = F + T(e_p, g2) + T(e_f, h1) + ((R' + R'') >>> 1)
   Wc  = ((F' + T(e_p, g1)) >>> 32) mod 2^32           new carrier word
   dW  = (Wc - W_prev) mod 2^32, read as s32
   C'  = C + T(e_d, k2) + dW · carrier_ratio            (s32 times u32)
   Wr  = clamp((C' + T(e_d, k1)) >>> 32, 1, 2^31 - 1)  new code rate word
 
-The state becomes *R* = S(*R*', a), *F*', *C*', *W*\ :sub:`prev` =
-*W*\ :sub:`c` and *H* = P'. Note that *F*' takes the unscaled *R*', because
-that step covers the interval that has just ended. Truncation happens only
-where the words are formed. Because *C* accumulates the carrier word changes
+The sum *R*' + *R*'' is taken on 65 bits before the shift. The state becomes
+*R*'', *F*', *C*', *W*\ :sub:`prev` = *W*\ :sub:`c` and *H* = P'. When the
+interval length does not change, *R*'' = *R*' and *F* advances by *R*'.
+Truncation happens only where the words are formed. Because *C* accumulates the carrier word changes
 times the ratio, the code rate follows the carrier as ``carrier_ratio`` ·
 carrier word, as TRK sets it up.
 

@@ -1,6 +1,6 @@
 // Loop update engine: one micro-program per dump on shared arithmetic units
 //
-// A fixed program of 80 operations runs over a small register file and
+// A fixed program of 82 operations runs over a small register file and
 // four pipelined units (multiplier, adder, gain table, CORDIC). Operations
 // issue in order, one a clock, and wait only for their own operands, so
 // independent steps overlap in the unit pipelines. The dump and state inputs
@@ -40,7 +40,7 @@ module ppy_loop_engine
     output loop_state_t        done_state
 );
 
-  localparam int PROGRAM_LENGTH = 80;
+  localparam int PROGRAM_LENGTH = 82;
   localparam int PC_W = $clog2(PROGRAM_LENGTH);
   localparam int TERM_OFFSET = 48;
   localparam int PF_W = EXP_W + MANT_W;
@@ -57,7 +57,7 @@ module ppy_loop_engine
       op(OP_NORM_PROMPT, R_PROMPT_NORM, R_PROMPT, R_ZERO),
       op(OP_PF_MUL, R_U_PLL, R_BW_PLL, R_SCALE),
       op(OP_PF_MUL, R_U_FLL, R_BW_FLL, R_SCALE),
-      op(OP_NORM_EARLY_LATE, R_EL_NORM, R_EARLY, R_LATE),
+      op(OP_RATIO, R_GROW, R_NEXT_SAMPLES, R_SAMPLES),
       op(OP_IMUL, R_TEMP0, R_PROMPT_NORM, R_HISTORY),
       op(OP_IMUL, R_TEMP1, R_PROMPT_NORM, R_HISTORY, FIELD_HIGH_S, FIELD_HIGH_S),
       op(OP_IMUL, R_TEMP2, R_PROMPT_NORM, R_HISTORY, FIELD_HIGH_S, FIELD_LOW_S),
@@ -67,72 +67,74 @@ module ppy_loop_engine
       op(OP_PF_MUL, R_X_PLL, R_U_PLL, R_SAMPLES),
       op(OP_SUB, R_TEMP2, R_TEMP2, R_TEMP3),
       op(OP_PF_MUL, R_X_FLL, R_U_FLL, R_SAMPLES),
-      op(OP_RATIO, R_SHRINK, R_SAMPLES, R_NEXT_SAMPLES, FIELD_HIGH_S, FIELD_LOW_S),
+      op(OP_NORM_EARLY_LATE, R_EL_NORM, R_EARLY, R_LATE),
       op(OP_ROW, R_ROW_PLL, R_X_PLL, R_ZERO),
       op(OP_NORM_PAIR, R_CROSS_DOT, R_TEMP2, R_TEMP0),
-      op(OP_ROW, R_ROW_FLL, R_X_FLL, R_ZERO),
       op(OP_PF_MUL, R_UX_PLL, R_U_PLL, R_X_PLL),
-      op(OP_VECTOR_MAG, R_MAG_E, R_EL_NORM, R_ZERO),
-      op(OP_VECTOR_FLL, R_FLL_ANGLE, R_CROSS_DOT, R_ZERO),
-      op(OP_VECTOR_MAG, R_MAG_L, R_EL_NORM, R_ZERO, FIELD_HIGH_S, FIELD_LOW_S),
-      op(OP_PF_MUL, R_UX_FLL, R_U_FLL, R_X_FLL),
-      op(OP_PF_MUL, R_UXX_PLL, R_UX_PLL, R_X_PLL),
-      op(OP_COEFF, R_G2, R_ROW_PLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_P2),
+      op(OP_ROW, R_ROW_FLL, R_X_FLL, R_ZERO),
       op(OP_COEFF, R_G3, R_ROW_PLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_P3),
-      op(OP_COEFF, R_H1, R_ROW_FLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S1),
+      op(OP_VECTOR_FLL, R_FLL_ANGLE, R_CROSS_DOT, R_ZERO),
+      op(OP_PF_MUL, R_UXX_PLL, R_UX_PLL, R_X_PLL),
+      op(OP_PF_MUL, R_UX_FLL, R_U_FLL, R_X_FLL),
       op(OP_COEFF, R_H2, R_ROW_FLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S2),
-      op(OP_PF_MUL, R_G2, R_G2, R_UX_PLL),
+      op(OP_RATIO, R_SHRINK, R_SAMPLES, R_NEXT_SAMPLES, FIELD_HIGH_S, FIELD_LOW_S),
       op(OP_PF_MUL, R_G3, R_G3, R_UXX_PLL),
-      op(OP_PF_MUL, R_H1, R_H1, R_U_FLL),
+      op(OP_VECTOR_MAG, R_MAG_E, R_EL_NORM, R_ZERO),
+      op(OP_VECTOR_MAG, R_MAG_L, R_EL_NORM, R_ZERO, FIELD_HIGH_S, FIELD_LOW_S),
+      op(OP_COEFF, R_H1, R_ROW_FLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S1),
       op(OP_PF_MUL, R_H2, R_H2, R_UX_FLL),
-      op(OP_COEFF, R_G1, R_ROW_PLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_P1),
       op(OP_TERM, R_TEMP0, R_PLL_ANGLE, R_G3),
-      op(OP_TERM, R_TEMP2, R_PLL_ANGLE, R_G2),
-      op(OP_RATIO, R_GROW, R_NEXT_SAMPLES, R_SAMPLES),
+      op(OP_COEFF, R_G2, R_ROW_PLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_P2),
+      op(OP_PF_MUL, R_H1, R_H1, R_U_FLL),
+      op(OP_COEFF, R_G1, R_ROW_PLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_P1),
+      op(OP_ADD, R_TEMP6, R_RATE, R_TEMP0),
+      op(OP_PF_MUL, R_G2, R_G2, R_UX_PLL),
       op(OP_PF_MUL, R_U_DLL, R_BW_DLL, R_SCALE),
       op(OP_PF_MUL, R_G1, R_G1, R_U_PLL),
-      op(OP_ADD, R_FREQ, R_FREQ, R_RATE),
       op(OP_TERM, R_TEMP1, R_FLL_ANGLE, R_H2),
       op(OP_TERM, R_TEMP3, R_FLL_ANGLE, R_H1),
+      op(OP_TERM, R_TEMP2, R_PLL_ANGLE, R_G2),
       op(OP_PF_MUL, R_X_DLL, R_U_DLL, R_SAMPLES),
+      op(OP_ADD, R_TEMP6, R_TEMP6, R_TEMP1),
       op(OP_PF_MUL, R_G1, R_G1, R_SHRINK),
-      op(OP_ADD, R_TEMP0, R_TEMP0, R_TEMP1),
-      op(OP_ADD, R_TEMP2, R_TEMP2, R_TEMP3),
+      op(OP_ADD, R_FREQ, R_FREQ, R_TEMP2),
       op(OP_LINEAR, R_DLL_ERROR, R_MAG_E, R_MAG_L),
+      op(OP_CHUNK, R_TEMP1, R_TEMP6, R_GROW, FIELD_LOW_S, FIELD_LOW_S, 6'd0),
+      op(OP_CHUNK, R_TEMP5, R_TEMP6, R_GROW, FIELD_LOW_S, FIELD_LOW_S, 6'd32),
+      op(OP_CHUNK, R_TEMP0, R_TEMP6, R_GROW, FIELD_LOW_S, FIELD_LOW_S, 6'd48),
       op(OP_ROW, R_ROW_DLL, R_X_DLL, R_ZERO),
       op(OP_TERM, R_TEMP4, R_PLL_ANGLE, R_G1),
-      op(OP_ADD, R_TEMP2, R_TEMP0, R_TEMP2),
-      op(OP_PF_MUL, R_UX_DLL, R_U_DLL, R_X_DLL),
-      op(OP_COEFF, R_K2, R_ROW_DLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S2),
-      op(OP_ADD, R_RATE, R_RATE, R_TEMP0),
-      op(OP_ADD, R_FREQ, R_FREQ, R_TEMP2),
-      op(OP_COEFF, R_K1, R_ROW_DLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S1),
-      op(OP_PF_MUL, R_K2, R_K2, R_UX_DLL),
-      op(OP_CHUNK, R_TEMP3, R_RATE, R_GROW, FIELD_LOW_S, FIELD_LOW_S, 6'd16),
-      op(OP_ADD, R_CARRIER_WORD, R_FREQ, R_TEMP4),
-      op(OP_PF_MUL, R_K1, R_K1, R_U_DLL),
-      op(OP_PF_MUL, R_K2, R_K2, R_SIGMA),
-      op(OP_CHUNK, R_TEMP1, R_RATE, R_GROW, FIELD_LOW_S, FIELD_LOW_S, 6'd0),
-      op(OP_DIFF_WORD, R_CARRIER_STEP, R_CARRIER_WORD, R_LAST_CARRIER),
-      op(OP_PF_MUL, R_K1, R_K1, R_SIGMA),
-      op(OP_CHUNK, R_TEMP5, R_RATE, R_GROW, FIELD_LOW_S, FIELD_LOW_S, 6'd32),
-      op(OP_CHUNK, R_TEMP0, R_RATE, R_GROW, FIELD_LOW_S, FIELD_LOW_S, 6'd48),
-      op(OP_IMUL, R_TEMP2, R_CARRIER_STEP, R_RATIO, FIELD_LOW_U, FIELD_LOW_U, 6'd0),
-      op(OP_IMUL, R_TEMP4, R_CARRIER_STEP, R_RATIO, FIELD_LOW_U, FIELD_HIGH_U, 6'd16),
-      op(OP_IMUL, R_TEMP6, R_CARRIER_STEP, R_RATIO, FIELD_HIGH_S, FIELD_LOW_U, 6'd16),
-      op(OP_TERM, R_CODE_WORD, R_DLL_ERROR, R_K2),
-      op(OP_PF_MUL, R_K1, R_K1, R_SHRINK),
-      op(OP_ADD, R_TEMP2, R_TEMP2, R_TEMP4),
-      op(OP_ADD, R_TEMP1, R_TEMP1, R_TEMP3),
-      op(OP_IMUL, R_TEMP3, R_CARRIER_STEP, R_RATIO, FIELD_HIGH_S, FIELD_HIGH_U, 6'd32),
-      op(OP_ADD, R_CODE, R_CODE, R_CODE_WORD),
+      op(OP_ADD, R_FREQ, R_FREQ, R_TEMP3),
+      op(OP_CHUNK, R_TEMP3, R_TEMP6, R_GROW, FIELD_LOW_S, FIELD_LOW_S, 6'd16),
       op(OP_ADD, R_TEMP5, R_TEMP5, R_TEMP0),
-      op(OP_TERM, R_TEMP4, R_DLL_ERROR, R_K1),
-      op(OP_ADD, R_TEMP6, R_TEMP6, R_TEMP3),
+      op(OP_PF_MUL, R_UX_DLL, R_U_DLL, R_X_DLL),
+      op(OP_COEFF, R_K1, R_ROW_DLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S1),
+      op(OP_ADD, R_TEMP1, R_TEMP1, R_TEMP3),
+      op(OP_COEFF, R_K2, R_ROW_DLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_S2),
+      op(OP_ADD, R_TEMP4, R_FREQ, R_TEMP4),
+      op(OP_PF_MUL, R_K1, R_K1, R_U_DLL),
       op(OP_ADD, R_RATE, R_TEMP1, R_TEMP5),
+      op(OP_PF_MUL, R_K2, R_K2, R_UX_DLL),
+      op(OP_PF_MUL, R_K1, R_K1, R_SIGMA),
+      op(OP_ADD_HALF, R_TEMP5, R_TEMP6, R_RATE),
+      op(OP_PF_MUL, R_K2, R_K2, R_SIGMA),
+      op(OP_PF_MUL, R_K1, R_K1, R_SHRINK),
+      op(OP_ADD, R_CARRIER_WORD, R_TEMP4, R_TEMP5),
+      op(OP_TERM, R_CODE_WORD, R_DLL_ERROR, R_K2),
+      op(OP_ADD, R_FREQ, R_FREQ, R_TEMP5),
+      op(OP_TERM, R_TEMP0, R_DLL_ERROR, R_K1),
+      op(OP_DIFF_WORD, R_CARRIER_STEP, R_CARRIER_WORD, R_LAST_CARRIER),
+      op(OP_ADD, R_CODE, R_CODE, R_CODE_WORD),
+      op(OP_IMUL, R_TEMP2, R_CARRIER_STEP, R_RATIO, FIELD_LOW_U, FIELD_LOW_U, 6'd0),
+      op(OP_IMUL, R_TEMP7, R_CARRIER_STEP, R_RATIO, FIELD_LOW_U, FIELD_HIGH_U, 6'd16),
+      op(OP_IMUL, R_TEMP6, R_CARRIER_STEP, R_RATIO, FIELD_HIGH_S, FIELD_LOW_U, 6'd16),
+      op(OP_IMUL, R_TEMP3, R_CARRIER_STEP, R_RATIO, FIELD_HIGH_S, FIELD_HIGH_U, 6'd32),
+      op(OP_ADD, R_TEMP0, R_CODE, R_TEMP0),
+      op(OP_ADD, R_TEMP2, R_TEMP2, R_TEMP7),
+      op(OP_ADD, R_TEMP6, R_TEMP6, R_TEMP3),
       op(OP_ADD, R_TEMP2, R_TEMP2, R_TEMP6),
       op(OP_ADD, R_CODE, R_CODE, R_TEMP2),
-      op(OP_CLAMP_RATE, R_CODE_WORD, R_CODE, R_TEMP4),
+      op(OP_CLAMP_RATE, R_CODE_WORD, R_TEMP0, R_TEMP2),
       op(OP_END, R_ZERO, R_ZERO, R_ZERO)
   };
 
@@ -461,6 +463,9 @@ module ppy_loop_engine
   logic signed [ 6:0] norm_shift;
   logic        [63:0] alu_sum;
   logic        [31:0] word_diff;
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [64:0] half_sum;
+  // verilator lint_on UNUSEDSIGNAL
   pf_t                row_pf;
   logic signed [11:0] row_shift;
 
@@ -495,6 +500,7 @@ module ppy_loop_engine
     end
 
     word_diff = alu_a_q[63:32] - alu_b_q[31:0];
+    half_sum = {alu_a_q[63], alu_a_q} + {alu_b_q[63], alu_b_q};
     row_pf = pf_t'(alu_a_q[PF_W-1:0]);
     row_shift = -(12'(row_pf.exponent) + 12'sd10);
     unique case (alu_opcode_q[0])
@@ -502,6 +508,7 @@ module ppy_loop_engine
       OP_SUB: alu_sum = alu_a_q - alu_b_q;
       OP_DIFF_WORD: alu_sum = {{32{word_diff[31]}}, word_diff};
       OP_CLAMP_RATE: alu_sum = alu_a_q + alu_b_q;
+      OP_ADD_HALF: alu_sum = half_sum[64:1];
       OP_ROW: begin
         if (row_shift <= 0) alu_sum = 64'd512;
         else if (row_shift > 16) alu_sum = '0;

@@ -85,6 +85,7 @@ package ppy_loops_pkg;
     R_TEMP4,
     R_TEMP5,
     R_TEMP6,
+    R_TEMP7,
     R_CROSS_DOT,
     R_GROW,
     R_SHRINK,
@@ -112,14 +113,14 @@ package ppy_loops_pkg;
     R_CARRIER_STEP,
     R_CODE_WORD
   } reg_e;
-  localparam int NUM_REGS = 57;
+  localparam int NUM_REGS = 58;
   localparam int FIRST_STORED_REG = 14;
 
   // Stored width of each register, in reg_e order
   function automatic int reg_width(reg_e r);
     case (r)
       R_FREQ, R_RATE, R_CODE, R_EL_NORM, R_TEMP0, R_TEMP1, R_TEMP2, R_TEMP3, R_TEMP4, R_TEMP5,
-          R_TEMP6, R_CARRIER_WORD, R_CODE_WORD:
+          R_TEMP6, R_TEMP7, R_CARRIER_WORD, R_CODE_WORD:
       return 64;
       R_PROMPT_NORM, R_CROSS_DOT, R_CARRIER_STEP: return 32;
       R_MAG_E, R_MAG_L: return CORDIC_W - 1;
@@ -139,6 +140,7 @@ package ppy_loops_pkg;
     // adder
     OP_ADD,
     OP_SUB,
+    OP_ADD_HALF,
     OP_DIFF_WORD,
     OP_CLAMP_RATE,
     OP_ROW,
