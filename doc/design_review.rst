@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in
 it. Each row is a fault they showed with a concrete case, the fix that went
 into the architecture, and the test or run that covers it. A second review
-of the plan added the rows marked R2.
+of the plan added the rows marked R2. The rows marked R3 record faults in
+the loop arithmetic that were found after the loops unit was built, in the
+same form.
 
 .. list-table::
    :header-rows: 1
@@ -193,3 +195,32 @@ of the plan added the rows marked R2.
      - ``make search-targets``: 85 passes (84 main and one refinement),
        cycles +2.22% against the requirements' formula of main passes
        only.
+   * - R3-1
+     - At the SYNC follow-on from 1 ms to 20 ms the last 1 ms update adds a
+       proportional correction per sample for 40,920 samples, but its words
+       stay in force for the 818,400-sample interval, so the correction is
+       applied 20 times over and the first 20 ms dump was 67 degrees off in
+       the top-level sync test. A RECFG to a longer tcoh inside an interval
+       had the same effect, because the truncated dump made no update.
+     - high
+     - The proportional gains are scaled by *N* / *N*\ :sub:`next`, the
+       rate is rescaled by *N*\ :sub:`next` / *N* and the frequency
+       advances by the mean of the two rates. A truncated dump makes an
+       update with zero discriminators (Loop arithmetic, Interval changes).
+     - ``test-loops`` checks every update bit-exactly with random next
+       interval lengths and truncated dumps, and ``test-loops-continuity``
+       follows the carrier phase error across tcoh changes at 1 g. The
+       top-level loop updates are checked against the top model in
+       ``tb-sync_l5q`` and ``tb-recfg_epoch``.
+   * - R3-2
+     - On a 1.023 Mcps code at 40.92 Msps with an early spacing of 4
+       samples (0.1 chip) the DLL discriminator slope is 1 / (2 - 2Δ) =
+       0.56 of the one-chip slope, so the code loop runs well below its
+       commanded bandwidth, and above it for spacings beyond half a chip.
+     - medium
+     - The DLL gains carry the spacing factor σ = 2 - 2Δ from the early
+       spacing and the code rate, held at 1/8 from 15/16 chip on (Loop
+       arithmetic, Gains).
+     - ``test-loops`` checks the gains bit-exactly at random spacings, and
+       ``test-loops-dll-spacing`` measures the DLL noise bandwidth with the
+       early and late taps half a chip apart.

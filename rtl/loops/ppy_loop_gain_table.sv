@@ -11,97 +11,414 @@ module ppy_loop_gain_table
     output logic signed [     TABLE_VALUE_W-1:0] step
 );
 
+  // One ROM per coefficient keeps each under the flow's memory limit.
+  logic        [     TABLE_VALUE_W-1:0] base_q  [NUM_COEFFS];
+  logic signed [     TABLE_VALUE_W-1:0] step_q  [NUM_COEFFS];
+  logic        [$clog2(NUM_COEFFS)-1:0] coeff_q;
+
+  always_ff @(posedge clk) begin
+    if (enable) coeff_q <= coeff;
+  end
+
+  assign base = (32'(coeff_q) < NUM_COEFFS) ? base_q[coeff_q] : '0;
+  assign step = (32'(coeff_q) < NUM_COEFFS) ? step_q[coeff_q] : '0;
+
+  // P1
   always_ff @(posedge clk) begin
     if (enable) begin
-      unique case ({
-        coeff, row
-      })
-        {3'd0, 5'd0} : {step, base} <= {-16'sd3045, 16'd50123};
-        {3'd0, 5'd1} : {step, base} <= {-16'sd2727, 16'd47078};
-        {3'd0, 5'd2} : {step, base} <= {-16'sd2448, 16'd44351};
-        {3'd0, 5'd3} : {step, base} <= {-16'sd2205, 16'd41903};
-        {3'd0, 5'd4} : {step, base} <= {-16'sd1994, 16'd39698};
-        {3'd0, 5'd5} : {step, base} <= {-16'sd1810, 16'd37704};
-        {3'd0, 5'd6} : {step, base} <= {-16'sd1648, 16'd35894};
-        {3'd0, 5'd7} : {step, base} <= {-16'sd1508, 16'd34246};
-        {3'd0, 5'd8} : {step, base} <= {-16'sd1383, 16'd32738};
-        {3'd0, 5'd9} : {step, base} <= {-16'sd1273, 16'd31355};
-        {3'd0, 5'd10} : {step, base} <= {-16'sd1175, 16'd30082};
-        {3'd0, 5'd11} : {step, base} <= {-16'sd1089, 16'd28907};
-        {3'd0, 5'd12} : {step, base} <= {-16'sd1010, 16'd27818};
-        {3'd0, 5'd13} : {step, base} <= {-16'sd940, 16'd26808};
-        {3'd0, 5'd14} : {step, base} <= {-16'sd877, 16'd25868};
-        {3'd0, 5'd15} : {step, base} <= {-16'sd821, 16'd24991};
-        {3'd0, 5'd16} : {step, base} <= {16'sd0, 16'd24170};
-        {3'd1, 5'd0} : {step, base} <= {-16'sd3450, 16'd29284};
-        {3'd1, 5'd1} : {step, base} <= {-16'sd2907, 16'd25834};
-        {3'd1, 5'd2} : {step, base} <= {-16'sd2461, 16'd22927};
-        {3'd1, 5'd3} : {step, base} <= {-16'sd2097, 16'd20466};
-        {3'd1, 5'd4} : {step, base} <= {-16'sd1799, 16'd18369};
-        {3'd1, 5'd5} : {step, base} <= {-16'sd1552, 16'd16570};
-        {3'd1, 5'd6} : {step, base} <= {-16'sd1348, 16'd15018};
-        {3'd1, 5'd7} : {step, base} <= {-16'sd1177, 16'd13670};
-        {3'd1, 5'd8} : {step, base} <= {-16'sd1034, 16'd12493};
-        {3'd1, 5'd9} : {step, base} <= {-16'sd911, 16'd11459};
-        {3'd1, 5'd10} : {step, base} <= {-16'sd808, 16'd10548};
-        {3'd1, 5'd11} : {step, base} <= {-16'sd720, 16'd9740};
-        {3'd1, 5'd12} : {step, base} <= {-16'sd643, 16'd9020};
-        {3'd1, 5'd13} : {step, base} <= {-16'sd577, 16'd8377};
-        {3'd1, 5'd14} : {step, base} <= {-16'sd520, 16'd7800};
-        {3'd1, 5'd15} : {step, base} <= {-16'sd470, 16'd7280};
-        {3'd1, 5'd16} : {step, base} <= {16'sd0, 16'd6810};
-        {3'd2, 5'd0} : {step, base} <= {-16'sd5816, 16'd33934};
-        {3'd2, 5'd1} : {step, base} <= {-16'sd4609, 16'd28118};
-        {3'd2, 5'd2} : {step, base} <= {-16'sd3682, 16'd23509};
-        {3'd2, 5'd3} : {step, base} <= {-16'sd2968, 16'd19827};
-        {3'd2, 5'd4} : {step, base} <= {-16'sd2415, 16'd16859};
-        {3'd2, 5'd5} : {step, base} <= {-16'sd1982, 16'd14444};
-        {3'd2, 5'd6} : {step, base} <= {-16'sd1639, 16'd12462};
-        {3'd2, 5'd7} : {step, base} <= {-16'sd1367, 16'd10823};
-        {3'd2, 5'd8} : {step, base} <= {-16'sd1149, 16'd9456};
-        {3'd2, 5'd9} : {step, base} <= {-16'sd971, 16'd8307};
-        {3'd2, 5'd10} : {step, base} <= {-16'sd827, 16'd7336};
-        {3'd2, 5'd11} : {step, base} <= {-16'sd708, 16'd6509};
-        {3'd2, 5'd12} : {step, base} <= {-16'sd609, 16'd5801};
-        {3'd2, 5'd13} : {step, base} <= {-16'sd527, 16'd5192};
-        {3'd2, 5'd14} : {step, base} <= {-16'sd459, 16'd4665};
-        {3'd2, 5'd15} : {step, base} <= {-16'sd401, 16'd4206};
-        {3'd2, 5'd16} : {step, base} <= {16'sd0, 16'd3805};
-        {3'd3, 5'd0} : {step, base} <= {-16'sd3118, 16'd43711};
-        {3'd3, 5'd1} : {step, base} <= {-16'sd2675, 16'd40593};
-        {3'd3, 5'd2} : {step, base} <= {-16'sd2337, 16'd37918};
-        {3'd3, 5'd3} : {step, base} <= {-16'sd2061, 16'd35581};
-        {3'd3, 5'd4} : {step, base} <= {-16'sd1832, 16'd33520};
-        {3'd3, 5'd5} : {step, base} <= {-16'sd1639, 16'd31688};
-        {3'd3, 5'd6} : {step, base} <= {-16'sd1476, 16'd30049};
-        {3'd3, 5'd7} : {step, base} <= {-16'sd1336, 16'd28573};
-        {3'd3, 5'd8} : {step, base} <= {-16'sd1215, 16'd27237};
-        {3'd3, 5'd9} : {step, base} <= {-16'sd1111, 16'd26022};
-        {3'd3, 5'd10} : {step, base} <= {-16'sd1019, 16'd24911};
-        {3'd3, 5'd11} : {step, base} <= {-16'sd939, 16'd23892};
-        {3'd3, 5'd12} : {step, base} <= {-16'sd867, 16'd22953};
-        {3'd3, 5'd13} : {step, base} <= {-16'sd803, 16'd22086};
-        {3'd3, 5'd14} : {step, base} <= {-16'sd747, 16'd21283};
-        {3'd3, 5'd15} : {step, base} <= {-16'sd695, 16'd20536};
-        {3'd3, 5'd16} : {step, base} <= {16'sd0, 16'd19841};
-        {3'd4, 5'd0} : {step, base} <= {-16'sd8026, 16'd58327};
-        {3'd4, 5'd1} : {step, base} <= {-16'sd6410, 16'd50301};
-        {3'd4, 5'd2} : {step, base} <= {-16'sd5244, 16'd43891};
-        {3'd4, 5'd3} : {step, base} <= {-16'sd4347, 16'd38647};
-        {3'd4, 5'd4} : {step, base} <= {-16'sd3646, 16'd34300};
-        {3'd4, 5'd5} : {step, base} <= {-16'sd3090, 16'd30654};
-        {3'd4, 5'd6} : {step, base} <= {-16'sd2641, 16'd27564};
-        {3'd4, 5'd7} : {step, base} <= {-16'sd2276, 16'd24923};
-        {3'd4, 5'd8} : {step, base} <= {-16'sd1977, 16'd22647};
-        {3'd4, 5'd9} : {step, base} <= {-16'sd1727, 16'd20670};
-        {3'd4, 5'd10} : {step, base} <= {-16'sd1518, 16'd18943};
-        {3'd4, 5'd11} : {step, base} <= {-16'sd1342, 16'd17425};
-        {3'd4, 5'd12} : {step, base} <= {-16'sd1192, 16'd16083};
-        {3'd4, 5'd13} : {step, base} <= {-16'sd1063, 16'd14891};
-        {3'd4, 5'd14} : {step, base} <= {-16'sd954, 16'd13828};
-        {3'd4, 5'd15} : {step, base} <= {-16'sd857, 16'd12874};
-        {3'd4, 5'd16} : {step, base} <= {16'sd0, 16'd12017};
-        default: {step, base} <= '0;
+      unique case (row)
+        5'd0: begin
+          base_q[0] <= 16'd50123;
+          step_q[0] <= -16'sd3045;
+        end
+        5'd1: begin
+          base_q[0] <= 16'd47078;
+          step_q[0] <= -16'sd2727;
+        end
+        5'd2: begin
+          base_q[0] <= 16'd44351;
+          step_q[0] <= -16'sd2448;
+        end
+        5'd3: begin
+          base_q[0] <= 16'd41903;
+          step_q[0] <= -16'sd2205;
+        end
+        5'd4: begin
+          base_q[0] <= 16'd39698;
+          step_q[0] <= -16'sd1994;
+        end
+        5'd5: begin
+          base_q[0] <= 16'd37704;
+          step_q[0] <= -16'sd1810;
+        end
+        5'd6: begin
+          base_q[0] <= 16'd35894;
+          step_q[0] <= -16'sd1648;
+        end
+        5'd7: begin
+          base_q[0] <= 16'd34246;
+          step_q[0] <= -16'sd1508;
+        end
+        5'd8: begin
+          base_q[0] <= 16'd32738;
+          step_q[0] <= -16'sd1383;
+        end
+        5'd9: begin
+          base_q[0] <= 16'd31355;
+          step_q[0] <= -16'sd1273;
+        end
+        5'd10: begin
+          base_q[0] <= 16'd30082;
+          step_q[0] <= -16'sd1175;
+        end
+        5'd11: begin
+          base_q[0] <= 16'd28907;
+          step_q[0] <= -16'sd1089;
+        end
+        5'd12: begin
+          base_q[0] <= 16'd27818;
+          step_q[0] <= -16'sd1010;
+        end
+        5'd13: begin
+          base_q[0] <= 16'd26808;
+          step_q[0] <= -16'sd940;
+        end
+        5'd14: begin
+          base_q[0] <= 16'd25868;
+          step_q[0] <= -16'sd877;
+        end
+        5'd15: begin
+          base_q[0] <= 16'd24991;
+          step_q[0] <= -16'sd821;
+        end
+        5'd16: begin
+          base_q[0] <= 16'd24170;
+          step_q[0] <= 16'sd0;
+        end
+        default: begin
+          base_q[0] <= '0;
+          step_q[0] <= '0;
+        end
+      endcase
+    end
+  end
+
+  // P2
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      unique case (row)
+        5'd0: begin
+          base_q[1] <= 16'd29284;
+          step_q[1] <= -16'sd3450;
+        end
+        5'd1: begin
+          base_q[1] <= 16'd25834;
+          step_q[1] <= -16'sd2907;
+        end
+        5'd2: begin
+          base_q[1] <= 16'd22927;
+          step_q[1] <= -16'sd2461;
+        end
+        5'd3: begin
+          base_q[1] <= 16'd20466;
+          step_q[1] <= -16'sd2097;
+        end
+        5'd4: begin
+          base_q[1] <= 16'd18369;
+          step_q[1] <= -16'sd1799;
+        end
+        5'd5: begin
+          base_q[1] <= 16'd16570;
+          step_q[1] <= -16'sd1552;
+        end
+        5'd6: begin
+          base_q[1] <= 16'd15018;
+          step_q[1] <= -16'sd1348;
+        end
+        5'd7: begin
+          base_q[1] <= 16'd13670;
+          step_q[1] <= -16'sd1177;
+        end
+        5'd8: begin
+          base_q[1] <= 16'd12493;
+          step_q[1] <= -16'sd1034;
+        end
+        5'd9: begin
+          base_q[1] <= 16'd11459;
+          step_q[1] <= -16'sd911;
+        end
+        5'd10: begin
+          base_q[1] <= 16'd10548;
+          step_q[1] <= -16'sd808;
+        end
+        5'd11: begin
+          base_q[1] <= 16'd9740;
+          step_q[1] <= -16'sd720;
+        end
+        5'd12: begin
+          base_q[1] <= 16'd9020;
+          step_q[1] <= -16'sd643;
+        end
+        5'd13: begin
+          base_q[1] <= 16'd8377;
+          step_q[1] <= -16'sd577;
+        end
+        5'd14: begin
+          base_q[1] <= 16'd7800;
+          step_q[1] <= -16'sd520;
+        end
+        5'd15: begin
+          base_q[1] <= 16'd7280;
+          step_q[1] <= -16'sd470;
+        end
+        5'd16: begin
+          base_q[1] <= 16'd6810;
+          step_q[1] <= 16'sd0;
+        end
+        default: begin
+          base_q[1] <= '0;
+          step_q[1] <= '0;
+        end
+      endcase
+    end
+  end
+
+  // P3
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      unique case (row)
+        5'd0: begin
+          base_q[2] <= 16'd33934;
+          step_q[2] <= -16'sd5816;
+        end
+        5'd1: begin
+          base_q[2] <= 16'd28118;
+          step_q[2] <= -16'sd4609;
+        end
+        5'd2: begin
+          base_q[2] <= 16'd23509;
+          step_q[2] <= -16'sd3682;
+        end
+        5'd3: begin
+          base_q[2] <= 16'd19827;
+          step_q[2] <= -16'sd2968;
+        end
+        5'd4: begin
+          base_q[2] <= 16'd16859;
+          step_q[2] <= -16'sd2415;
+        end
+        5'd5: begin
+          base_q[2] <= 16'd14444;
+          step_q[2] <= -16'sd1982;
+        end
+        5'd6: begin
+          base_q[2] <= 16'd12462;
+          step_q[2] <= -16'sd1639;
+        end
+        5'd7: begin
+          base_q[2] <= 16'd10823;
+          step_q[2] <= -16'sd1367;
+        end
+        5'd8: begin
+          base_q[2] <= 16'd9456;
+          step_q[2] <= -16'sd1149;
+        end
+        5'd9: begin
+          base_q[2] <= 16'd8307;
+          step_q[2] <= -16'sd971;
+        end
+        5'd10: begin
+          base_q[2] <= 16'd7336;
+          step_q[2] <= -16'sd827;
+        end
+        5'd11: begin
+          base_q[2] <= 16'd6509;
+          step_q[2] <= -16'sd708;
+        end
+        5'd12: begin
+          base_q[2] <= 16'd5801;
+          step_q[2] <= -16'sd609;
+        end
+        5'd13: begin
+          base_q[2] <= 16'd5192;
+          step_q[2] <= -16'sd527;
+        end
+        5'd14: begin
+          base_q[2] <= 16'd4665;
+          step_q[2] <= -16'sd459;
+        end
+        5'd15: begin
+          base_q[2] <= 16'd4206;
+          step_q[2] <= -16'sd401;
+        end
+        5'd16: begin
+          base_q[2] <= 16'd3805;
+          step_q[2] <= 16'sd0;
+        end
+        default: begin
+          base_q[2] <= '0;
+          step_q[2] <= '0;
+        end
+      endcase
+    end
+  end
+
+  // S1
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      unique case (row)
+        5'd0: begin
+          base_q[3] <= 16'd43711;
+          step_q[3] <= -16'sd3118;
+        end
+        5'd1: begin
+          base_q[3] <= 16'd40593;
+          step_q[3] <= -16'sd2675;
+        end
+        5'd2: begin
+          base_q[3] <= 16'd37918;
+          step_q[3] <= -16'sd2337;
+        end
+        5'd3: begin
+          base_q[3] <= 16'd35581;
+          step_q[3] <= -16'sd2061;
+        end
+        5'd4: begin
+          base_q[3] <= 16'd33520;
+          step_q[3] <= -16'sd1832;
+        end
+        5'd5: begin
+          base_q[3] <= 16'd31688;
+          step_q[3] <= -16'sd1639;
+        end
+        5'd6: begin
+          base_q[3] <= 16'd30049;
+          step_q[3] <= -16'sd1476;
+        end
+        5'd7: begin
+          base_q[3] <= 16'd28573;
+          step_q[3] <= -16'sd1336;
+        end
+        5'd8: begin
+          base_q[3] <= 16'd27237;
+          step_q[3] <= -16'sd1215;
+        end
+        5'd9: begin
+          base_q[3] <= 16'd26022;
+          step_q[3] <= -16'sd1111;
+        end
+        5'd10: begin
+          base_q[3] <= 16'd24911;
+          step_q[3] <= -16'sd1019;
+        end
+        5'd11: begin
+          base_q[3] <= 16'd23892;
+          step_q[3] <= -16'sd939;
+        end
+        5'd12: begin
+          base_q[3] <= 16'd22953;
+          step_q[3] <= -16'sd867;
+        end
+        5'd13: begin
+          base_q[3] <= 16'd22086;
+          step_q[3] <= -16'sd803;
+        end
+        5'd14: begin
+          base_q[3] <= 16'd21283;
+          step_q[3] <= -16'sd747;
+        end
+        5'd15: begin
+          base_q[3] <= 16'd20536;
+          step_q[3] <= -16'sd695;
+        end
+        5'd16: begin
+          base_q[3] <= 16'd19841;
+          step_q[3] <= 16'sd0;
+        end
+        default: begin
+          base_q[3] <= '0;
+          step_q[3] <= '0;
+        end
+      endcase
+    end
+  end
+
+  // S2
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      unique case (row)
+        5'd0: begin
+          base_q[4] <= 16'd58327;
+          step_q[4] <= -16'sd8026;
+        end
+        5'd1: begin
+          base_q[4] <= 16'd50301;
+          step_q[4] <= -16'sd6410;
+        end
+        5'd2: begin
+          base_q[4] <= 16'd43891;
+          step_q[4] <= -16'sd5244;
+        end
+        5'd3: begin
+          base_q[4] <= 16'd38647;
+          step_q[4] <= -16'sd4347;
+        end
+        5'd4: begin
+          base_q[4] <= 16'd34300;
+          step_q[4] <= -16'sd3646;
+        end
+        5'd5: begin
+          base_q[4] <= 16'd30654;
+          step_q[4] <= -16'sd3090;
+        end
+        5'd6: begin
+          base_q[4] <= 16'd27564;
+          step_q[4] <= -16'sd2641;
+        end
+        5'd7: begin
+          base_q[4] <= 16'd24923;
+          step_q[4] <= -16'sd2276;
+        end
+        5'd8: begin
+          base_q[4] <= 16'd22647;
+          step_q[4] <= -16'sd1977;
+        end
+        5'd9: begin
+          base_q[4] <= 16'd20670;
+          step_q[4] <= -16'sd1727;
+        end
+        5'd10: begin
+          base_q[4] <= 16'd18943;
+          step_q[4] <= -16'sd1518;
+        end
+        5'd11: begin
+          base_q[4] <= 16'd17425;
+          step_q[4] <= -16'sd1342;
+        end
+        5'd12: begin
+          base_q[4] <= 16'd16083;
+          step_q[4] <= -16'sd1192;
+        end
+        5'd13: begin
+          base_q[4] <= 16'd14891;
+          step_q[4] <= -16'sd1063;
+        end
+        5'd14: begin
+          base_q[4] <= 16'd13828;
+          step_q[4] <= -16'sd954;
+        end
+        5'd15: begin
+          base_q[4] <= 16'd12874;
+          step_q[4] <= -16'sd857;
+        end
+        5'd16: begin
+          base_q[4] <= 16'd12017;
+          step_q[4] <= 16'sd0;
+        end
+        default: begin
+          base_q[4] <= '0;
+          step_q[4] <= '0;
+        end
       endcase
     end
   end

@@ -32,8 +32,8 @@ module ppy_loops
   localparam int DUMP_W = $bits(dump_t);
   localparam int STATE_W = $bits(loop_state_t);
   localparam int SLOT_W = $clog2(NUM_CHANNELS);
-  localparam int RECORD_DEPTH = 4;
-  localparam int UPDATE_DEPTH = 4;
+  localparam int RECORD_DEPTH = 2;
+  localparam int UPDATE_DEPTH = 2;
   localparam int LEVEL_W = $clog2(RECORD_DEPTH + 1);
 
   typedef enum logic [2:0] {

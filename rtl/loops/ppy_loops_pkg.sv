@@ -52,7 +52,8 @@ package ppy_loops_pkg;
   } loop_state_t;
 
   // Micro-program registers. The first group are the dump and state inputs,
-  // which are read in place and never written.
+  // which are read in place and never written. The gain registers hold the
+  // bandwidth terms, the ratios and the gains in turn.
   typedef enum logic [5:0] {
     R_ZERO,
     R_PROMPT,
@@ -84,43 +85,31 @@ package ppy_loops_pkg;
     R_TEMP3,
     R_TEMP4,
     R_TEMP5,
-    R_TEMP6,
-    R_TEMP7,
     R_CROSS_DOT,
-    R_GROW,
-    R_SHRINK,
-    R_U_PLL,
-    R_U_FLL,
-    R_U_DLL,
-    R_X_PLL,
-    R_X_FLL,
-    R_X_DLL,
+    R_GAIN0,
+    R_GAIN1,
+    R_GAIN2,
+    R_GAIN3,
+    R_GAIN4,
+    R_GAIN5,
+    R_GAIN6,
+    R_GAIN7,
+    R_GAIN8,
     R_ROW_PLL,
     R_ROW_FLL,
     R_ROW_DLL,
-    R_UX_PLL,
-    R_UX_FLL,
-    R_UX_DLL,
-    R_UXX_PLL,
-    R_G1,
-    R_G2,
-    R_G3,
-    R_H1,
-    R_H2,
-    R_K1,
-    R_K2,
     R_CARRIER_WORD,
     R_CARRIER_STEP,
     R_CODE_WORD
   } reg_e;
-  localparam int NUM_REGS = 58;
+  localparam int NUM_REGS = 46;
   localparam int FIRST_STORED_REG = 14;
 
   // Stored width of each register, in reg_e order
   function automatic int reg_width(reg_e r);
     case (r)
       R_FREQ, R_RATE, R_CODE, R_EL_NORM, R_TEMP0, R_TEMP1, R_TEMP2, R_TEMP3, R_TEMP4, R_TEMP5,
-          R_TEMP6, R_TEMP7, R_CARRIER_WORD, R_CODE_WORD:
+          R_CARRIER_WORD, R_CODE_WORD:
       return 64;
       R_PROMPT_NORM, R_CROSS_DOT, R_CARRIER_STEP: return 32;
       R_MAG_E, R_MAG_L: return CORDIC_W - 1;

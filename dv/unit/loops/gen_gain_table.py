@@ -104,26 +104,46 @@ def write_sv(rows, path):
         "    output logic signed [TABLE_VALUE_W-1:0] step",
         ");",
         "",
+        "  // One ROM per coefficient keeps each under the flow's memory limit.",
+        "  logic        [     TABLE_VALUE_W-1:0] base_q [NUM_COEFFS];",
+        "  logic signed [     TABLE_VALUE_W-1:0] step_q [NUM_COEFFS];",
+        "  logic        [$clog2(NUM_COEFFS)-1:0] coeff_q;",
+        "",
         "  always_ff @(posedge clk) begin",
-        "    if (enable) begin",
-        "      unique case ({coeff, row})",
+        "    if (enable) coeff_q <= coeff;",
+        "  end",
+        "",
+        "  assign base = (32'(coeff_q) < NUM_COEFFS) ? base_q[coeff_q] : '0;",
+        "  assign step = (32'(coeff_q) < NUM_COEFFS) ? step_q[coeff_q] : '0;",
     ]
     for k, column in enumerate(COLUMNS):
+        lines += [
+            "",
+            f"  // {column}",
+            "  always_ff @(posedge clk) begin",
+            "    if (enable) begin",
+            "      unique case (row)",
+        ]
         for i, row in enumerate(rows):
             value = row[1 + k]
             delta = rows[i + 1][1 + k] - value if i + 1 < len(rows) else 0
             sign = "-" if delta < 0 else ""
-            lines.append(f"        {{3'd{k}, 5'd{i}}}: {{step, base}} <= "
-                         f"{{{sign}16'sd{abs(delta)}, 16'd{value}}};")
-    lines += [
-        "        default: {step, base} <= '0;",
-        "      endcase",
-        "    end",
-        "  end",
-        "",
-        "endmodule",
-        "",
-    ]
+            lines += [
+                f"        5'd{i}: begin",
+                f"          base_q[{k}] <= 16'd{value};",
+                f"          step_q[{k}] <= {sign}16'sd{abs(delta)};",
+                "        end",
+            ]
+        lines += [
+            "        default: begin",
+            f"          base_q[{k}] <= '0;",
+            f"          step_q[{k}] <= '0;",
+            "        end",
+            "      endcase",
+            "    end",
+            "  end",
+        ]
+    lines += ["", "endmodule", ""]
     with open(path, "w") as f:
         f.write("\n".join(lines))
 
