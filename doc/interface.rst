@@ -1851,6 +1851,14 @@ pieces, *v*\ :sub:`3` = *V*\ [63:48] signed and *v*\ :sub:`k` =
   S(V, (m, e)) = sum over k of sh(v_k · m, e + 16k)      modulo 2^64
   sh(p, s) = p << s  (s >= 0),  p >>> -s  (s < 0)
 
+Every change of tcoh reaches the loops through *N*\ :sub:`next` of the
+dump that closes at the swap epoch. A RECFG or the SYNC follow-on that
+applies at an epoch ending an interval gives a normal dump with the new
+*N*\ :sub:`next`, and a swap inside an interval gives a truncated dump. A
+bandwidth change needs no scaling, because each update takes its gains
+from the dump's own settings. TRK reseeds the state, and a swap before the
+first interval of a channel opens writes no dump, so no update spans it.
+
 A truncated dump closes an interval early at a swap, and its sums cover
 only part of an interval. The loops run its update with all three
 discriminators 0, so it only ends the proportional correction of the
