@@ -576,10 +576,10 @@ was 6,545 clocks at 48 channels and 561 at 4 channels, which matches 2 +
 Loops
 -----
 
-The loops unit (``ppy_loops``) turns each dump into a DUMP record and,
-unless the dump is truncated, an NCO update and an UPDATE record. Its
-arithmetic is defined bit for bit in the Loop arithmetic section of the
-specification. This section is about how it is built.
+The loops unit (``ppy_loops``) turns each dump into a DUMP record, an NCO
+update and an UPDATE record. Its arithmetic is defined bit for bit in the
+Loop arithmetic section of the specification. This section is about how it
+is built.
 
 Dump queue and state
 ~~~~~~~~~~~~~~~~~~~~
@@ -602,7 +602,7 @@ per dump is:
    * - ``S_DUMP``
      - dump arrives from the FIFO RAM and the state RAM read is issued
    * - ``S_STATE``
-     - DUMP record pushed and reseed decided, a truncated dump ends here
+     - DUMP record pushed, reseed decided, interval flag and spacing product registered
    * - ``S_START``
      - engine started
    * - ``S_RUN``
@@ -611,11 +611,14 @@ per dump is:
 Loop engine
 ~~~~~~~~~~~
 
-``ppy_loop_engine`` runs one fixed micro-program of 68 operations per dump
-over a register file of 50 registers of 64 bits. Operations issue in order,
-one a clock, and an operation waits only while one of its registers has a
-result pending. Independent steps therefore overlap in the pipelines. Four
-pipelined units share the work:
+``ppy_loop_engine`` runs one fixed micro-program of 82 operations per dump.
+Operations issue in order, one a clock, and an operation waits only while
+one of its registers has a result pending. The program is ordered by a list
+schedule over its data dependences, so that independent steps fill the gaps
+of the unit pipelines, and the adds of the filter update run as trees. With
+the unit latencies below the schedule takes 97 clocks from start to done,
+and a dump 101 clocks in the unit with its four control states, against the
+136 that 48 back-to-back dumps allow. Four pipelined units share the work:
 
 .. list-table::
    :header-rows: 1
@@ -625,32 +628,67 @@ pipelined units share the work:
      - Work
    * - multiplier
      - 3
-     - operands, then one 17 × 17 product, then normalize (gain products) or shift (filter terms)
+     - operands, then one 17 × 17 product, then normalize (gain products) or shift (filter terms and the pieces of the rate rescale)
    * - adder
      - 3
      - operands, then one 64-bit add or subtract (or the largest of four magnitudes for a normalization), then clamp, round or normalize shift
    * - gain table
-     - 2
-     - registered ROM row (``ppy_loop_gain_table``), then coefficient select
+     - 3
+     - registered ROM entry and step (``ppy_loop_gain_table``), then step times fraction, then interpolated value and normalization
    * - CORDIC
-     - 18
-     - input register, 16 iterations one a stage (``ppy_loop_cordic``), rounding and output register
+     - 17
+     - input register, 16 iterations on eight stages in two passes (``ppy_loop_cordic``), rounding and output register
+
+The register file keeps only what the program writes. The dump fields, the
+filter state read at the start and the spacing factor are read in place
+from the unit's holding registers, which do not change while the engine
+runs. Each stored register has its own width (64 bits for the integrators
+and the wide temporaries, 26 for a gain, 16 for an angle), and write ports
+and operand paths exist only where an operation of the program uses them.
+Both are derived from the program at elaboration. The bandwidth terms,
+interval ratios and gains share nine gain registers, and the wide
+intermediate values six temporaries, assigned by their live ranges over
+the scheduled program. We keep the register file in flops rather than a
+RAM because the program reads two operands and the units write up to four
+results in one clock.
+
+``make synth-unit UNIT=ppy_loops`` gives 37,398 cells at full size (the
+dump FIFO and the state in 12 RAM macros) and a worst setup slack of
++389 ps at the slow corner on the synthesized netlist.
+
+Two values are fixed for a dump and are formed before the engine starts:
+the spacing factor σ, from the product of the early spacing and the high
+half of the code rate taken in ``S_STATE``, and the flag that the interval
+length does not change, which makes both interval ratios exactly one. The
+ratio operation runs the CORDIC in its ratio form on the two mantissas and
+adds the exponent difference of the two lengths when it writes the result.
+
+The CORDIC runs iteration *i* and *i* + 8 on the same stage. An operation
+that has passed stage 7 once loops back into stage 0, and the engine holds
+a CORDIC operation in the clock before that happens, so at most eight
+operations enter in any sixteen clocks. A dump needs seven (three
+vectorings, the FLL angle, the DLL quotient and the two interval ratios),
+so the fold costs at most a clock of issue.
 
 The gain ROM is generated by ``dv/unit/loops/gen_gain_table.py``, which
-also writes the table in the specification. The wide product of the carrier
-word change and the carrier ratio (32 × 32 bits) is split into four 16 × 16
-products that the program adds in turn, so no stage in the unit holds more
-than one 17 × 17 product or one 64-bit add.
+also writes the table in the specification. It holds 17 rows of five
+coefficients, each with its step to the next row, as one registered ROM
+per coefficient (the flow refuses a single ROM over 4,096 bits), so the
+interpolation needs one ROM read and a 16 × 4 product. The wide product of
+the carrier word change and the carrier ratio (32 × 32 bits) is split into
+four 16 × 16 products, and the rate rescale into four 16-bit pieces of the
+rate, so no stage in the unit holds more than one 17 × 17 product or one
+64-bit add.
 
 Outputs
 ~~~~~~~
 
-Records and updates leave through two 4-entry flop FIFOs (``ppy_loop_fifo``)
+Records and updates leave through two 2-entry flop FIFOs (``ppy_loop_fifo``)
 with valid and ready. The DUMP record of a dump always enters its FIFO
 before the UPDATE record.
 
 ``make test-loops`` sends 48 dumps back to back while the host refuses
-records for 400 clocks, and they drain in 5,987 clocks (seed 4). The unit
+records for 400 clocks and reports the clocks they take to drain. The unit
 must finish each dump within 10,000 clocks of its arrival to meet the NCO
 update rule, which leaves a wide margin.
 
