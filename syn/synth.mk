@@ -4,6 +4,7 @@
 # make synth-unit UNIT=<module> one unit on its own, report in build/synth/<module>/report.txt
 #                               (SYNTH_SOURCE_LIST=<file list> for a unit not yet in rtl/ppy_src.f)
 # make pnr                      layout of ppy_top at 8 channels and 64 lanes
+# make pnr-unit UNIT=<module>   layout of one unit at 8 channels and 64 lanes
 
 SYN_DIR := syn
 SYNTH_BUILD := $(BUILD)/synth
@@ -59,7 +60,7 @@ endef
 
 SYNTH_NETLIST = $(1)/results/asap7/$(2)/base/1_2_yosys.v
 
-.PHONY: synth synth-unit pnr
+.PHONY: synth synth-unit pnr pnr-unit
 # Unit instances that the area table of ppy_top must list
 SYNTH_UNITS := u_ingress u_code_mem u_correlator u_loops u_chan_mgr u_host u_search u_sec_sync
 
@@ -85,3 +86,15 @@ pnr:
 	@! grep -q "violation type:" $(PNR_DRC) || { echo "router DRC violations in $(PNR_DRC)"; false; }
 	$(call sta_report,$(PNR_BUILD),ppy_top,WC,$(PNR_RESULTS)/6_final.v,$(PNR_BUILD)/report_slow.txt,ppy_top at 8 channels and 64 lanes by make pnr: slow corner (ASAP7 RVT SS 0.63 V 100 C) on the routed netlist,layout,$(PNR_RESULTS)/6_final.spef)
 	$(call sta_report,$(PNR_BUILD),ppy_top,BC,$(PNR_RESULTS)/6_final.v,$(PNR_BUILD)/report_fast.txt,ppy_top at 8 channels and 64 lanes by make pnr: fast corner (ASAP7 RVT FF 0.77 V 25 C) on the routed netlist,layout,$(PNR_RESULTS)/6_final.spef)
+
+# Layout of one unit at the reduced sizes, from the same config and SDC
+PNR_UNIT_BUILD = $(SYNTH_BUILD)/pnr_$(UNIT)
+PNR_UNIT_RESULTS = $(PNR_UNIT_BUILD)/results/asap7/$(UNIT)/base
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<module>"; false; }
+	$(call orfs,$(PNR_UNIT_BUILD),$(UNIT),8,64,finish)
+	@drc=$(PNR_UNIT_BUILD)/reports/asap7/$(UNIT)/base/5_route_drc.rpt; \
+	  test -f $$drc || { echo "$$drc missing"; false; }; \
+	  ! grep -q "violation type:" $$drc || { echo "router DRC violations in $$drc"; false; }
+	$(call sta_report,$(PNR_UNIT_BUILD),$(UNIT),WC,$(PNR_UNIT_RESULTS)/6_final.v,$(PNR_UNIT_BUILD)/report_slow.txt,$(UNIT) at 8 channels and 64 lanes by make pnr-unit UNIT=$(UNIT): slow corner (ASAP7 RVT SS 0.63 V 100 C) on the routed netlist,layout,$(PNR_UNIT_RESULTS)/6_final.spef)
+	$(call sta_report,$(PNR_UNIT_BUILD),$(UNIT),BC,$(PNR_UNIT_RESULTS)/6_final.v,$(PNR_UNIT_BUILD)/report_fast.txt,$(UNIT) at 8 channels and 64 lanes by make pnr-unit UNIT=$(UNIT): fast corner (ASAP7 RVT FF 0.77 V 25 C) on the routed netlist,layout,$(PNR_UNIT_RESULTS)/6_final.spef)
