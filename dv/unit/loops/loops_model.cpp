@@ -1,4 +1,5 @@
 // Reference model of the loop arithmetic, written from the loop arithmetic section of the specification
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -161,6 +162,38 @@ void load_table(const char *path) {
     table_loaded = true;
 }
 
+struct Gains {
+    Pf g1, g2, g3, h1, h2, k1, k2;
+};
+
+// Gains of the three loops from their bandwidths and the interval length
+Gains loop_gains(int pll_bw, int fll_bw, int dll_bw, uint32_t samples) {
+    const Pf scale = {53740, -44};
+    const Pf n = norm(samples);
+    Pf u, x, ux;
+    int j;
+    auto terms = [&](int bw) {
+        u = mul(norm(uint32_t(bw)), scale);
+        x = mul(u, n);
+        ux = mul(u, x);
+        j = row(x);
+    };
+    Gains g;
+    terms(pll_bw);
+    g.g1 = mul(table_coeffs[j][0], u);
+    g.g2 = mul(table_coeffs[j][1], ux);
+    g.g3 = mul(table_coeffs[j][2], mul(ux, x));
+    terms(fll_bw);
+    g.h1 = mul(table_coeffs[j][3], u);
+    g.h2 = mul(table_coeffs[j][4], ux);
+    terms(dll_bw);
+    g.k1 = mul(table_coeffs[j][3], u);
+    g.k2 = mul(table_coeffs[j][4], ux);
+    return g;
+}
+
+double value(Pf g) { return double(g.m) * std::ldexp(1.0, g.e); }
+
 }  // namespace
 
 extern "C" {
@@ -180,11 +213,25 @@ int loops_model_coeff(int row, int coeff, int *mantissa, int *exponent) {
     return 1;
 }
 
+// Gains as real numbers, NCO cycles (or chips) per sample per cycle (or chip) of discriminator
+void loops_model_gains(int pll_bw, int fll_bw, int dll_bw, int samples, double *pll_gains,
+                       double *fll_gains, double *dll_gains) {
+    const Gains g = loop_gains(pll_bw, fll_bw, dll_bw, uint32_t(samples));
+    pll_gains[0] = value(g.g1);
+    pll_gains[1] = value(g.g2);
+    pll_gains[2] = value(g.g3);
+    fll_gains[0] = value(g.h1);
+    fll_gains[1] = value(g.h2);
+    dll_gains[0] = value(g.k1);
+    dll_gains[1] = value(g.k2);
+}
+
 // Returns 1 when the dump produces an update
 int loops_model_dump(int channel, int task, int flags, int carrier_freq, int code_rate, int ratio,
-                     int pll_bw, int fll_bw, int dll_bw, int samples, int e_i, int e_q, int p_i,
-                     int p_q, int l_i, int l_q, int *carrier_word, int *code_word, int *pll_error,
-                     int *fll_error, int *dll_error) {
+                     int pll_bw, int fll_bw, int dll_bw, int samples, int next_samples,
+                     int early_spacing, int e_i, int e_q, int p_i, int p_q, int l_i, int l_q,
+                     int *carrier_word, int *code_word, int *pll_error, int *fll_error,
+                     int *dll_error) {
     if (!table_loaded) {
         fprintf(stderr, "loops_model: no table\n");
         exit(2);
@@ -223,32 +270,16 @@ int loops_model_dump(int channel, int task, int flags, int carrier_freq, int cod
     int16_t dll = divide(mag_e, mag_l);
 
     // gains
-    const Pf scale = {53740, -44};
-    Pf n = norm(uint32_t(samples));
-    auto gains = [&](int bw, Pf *u, Pf *x, Pf *ux, int *j) {
-        *u = mul(norm(uint32_t(bw)), scale);
-        *x = mul(*u, n);
-        *ux = mul(*u, *x);
-        *j = row(*x);
-    };
-    Pf u, x, ux;
-    int j;
-    gains(pll_bw, &u, &x, &ux, &j);
-    Pf g1 = mul(table_coeffs[j][0], u), g2 = mul(table_coeffs[j][1], ux),
-       g3 = mul(table_coeffs[j][2], mul(ux, x));
-    gains(fll_bw, &u, &x, &ux, &j);
-    Pf h1 = mul(table_coeffs[j][3], u), h2 = mul(table_coeffs[j][4], ux);
-    gains(dll_bw, &u, &x, &ux, &j);
-    Pf k1 = mul(table_coeffs[j][3], u), k2 = mul(table_coeffs[j][4], ux);
+    const Gains g = loop_gains(pll_bw, fll_bw, dll_bw, uint32_t(samples));
 
     // filter
-    s.rate = add(add(s.rate, term(pll, g3)), term(fll, h2));
-    s.freq = add(add(add(s.freq, term(pll, g2)), term(fll, h1)), s.rate);
-    uint32_t wc = uint32_t(uint64_t(add(s.freq, term(pll, g1))) >> 32);
+    s.rate = add(add(s.rate, term(pll, g.g3)), term(fll, g.h2));
+    s.freq = add(add(add(s.freq, term(pll, g.g2)), term(fll, g.h1)), s.rate);
+    uint32_t wc = uint32_t(uint64_t(add(s.freq, term(pll, g.g1))) >> 32);
     int32_t dw = int32_t(wc - s.last_carrier);
     int64_t aid = int64_t(dw) * int64_t(uint32_t(ratio));
-    s.code = add(add(s.code, term(dll, k2)), aid);
-    int64_t wr = asr(add(s.code, term(dll, k1)), 32);
+    s.code = add(add(s.code, term(dll, g.k2)), aid);
+    int64_t wr = asr(add(s.code, term(dll, g.k1)), 32);
     if (wr < 1) wr = 1;
     if (wr > 0x7fffffff) wr = 0x7fffffff;
 

@@ -5,7 +5,8 @@ import sys
 import numpy as np
 
 SETTLE_UPDATES = 250
-MIN_UPDATES = 2000
+MIN_SEGMENTS = 20
+MIN_SEGMENT_UPDATES = 1000
 TOLERANCE = 0.15
 BANDWIDTH_HZ = 10.0
 # (C/N0 dB-Hz, Doppler rate Hz/s, DLL bandwidth Hz, code held aligned)
@@ -16,7 +17,16 @@ EXPECTED_POINTS = {
     for dll in (0.0, 2.0)
 }
 IMPULSE_TAPS = 60
-BATCHES = 20
+
+# Two-sided 95% quantiles of Student's t, by degrees of freedom
+T_QUANTILES = {19: 2.093, 29: 2.045, 39: 2.023, 49: 2.010, 59: 2.001, 79: 1.990, 99: 1.984}
+
+
+def t_quantile(dof):
+    known = [d for d in sorted(T_QUANTILES) if d <= dof]
+    if not known:
+        raise SystemExit(f"{dof + 1} segments are too few for an interval")
+    return T_QUANTILES[known[-1]]
 
 
 def wrap(cycles):
@@ -36,14 +46,14 @@ def read_log(path):
             if words[0] == "setup":
                 for key, value in zip(words[1::2], words[2::2]):
                     setup[key] = float(value)
-            elif words[0] == "point":
+            elif words[0] == "point" and len(words) == 10:
                 fields = dict(zip(words[2::2], words[3::2]))
                 points[int(words[1])] = tuple(
                     float(fields[key]) for key in ("cn0", "rate", "dll_bw_hz", "code_held")
                 )
                 rows[int(words[1])] = []
-            elif words[0] == "u" and len(words) == 10:
-                rows[int(words[1])].append([float(word) for word in words[3:]])
+            elif words[0] == "u" and len(words) == 11:
+                rows[int(words[1])].append([float(word) for word in words[2:]])
             elif words[0] == "end" and len(words) == 3:
                 errors = int(words[2])
             else:
@@ -52,27 +62,10 @@ def read_log(path):
         raise SystemExit(f"{path}: the run did not finish")
     if errors != 0:
         raise SystemExit(f"{path}: the testbench counted {errors} errors")
-    for key in ("tcoh_s", "pll_bw_hz"):
+    for key in ("tcoh_s", "pll_bw_hz", "segments", "segment_updates"):
         if key not in setup:
             raise SystemExit(f"{path}: setup value {key} is missing")
     return setup, points, {point: np.array(data) for point, data in rows.items()}
-
-
-# Sample variance of a correlated Gaussian series, relative 1-sigma
-def relative_error(series):
-    centred = series - series.mean()
-    count = len(centred)
-    lags = min(200, count // 10)
-    autocorrelation = np.array(
-        [np.dot(centred[: count - lag], centred[lag:]) for lag in range(lags)]
-    ) / np.dot(centred, centred)
-    return np.sqrt(2.0 / count * (1.0 + 2.0 * np.sum(autocorrelation[1:] ** 2)))
-
-
-def batch_error(series):
-    batches = np.array_split(series, BATCHES)
-    variances = np.array([np.mean(batch**2) for batch in batches])
-    return variances.std(ddof=1) / np.sqrt(BATCHES) / variances.mean()
 
 
 # Least-squares impulse response from discriminator noise to phase error
@@ -89,68 +82,102 @@ def main():
         raise SystemExit("usage: pll_variance.py LOG")
     setup, points, rows = read_log(sys.argv[1])
     period = setup["tcoh_s"]
+    segments = int(setup["segments"])
+    segment_updates = int(setup["segment_updates"])
     if abs(setup["pll_bw_hz"] - BANDWIDTH_HZ) > 1e-9:
         raise SystemExit(f"run used a {setup['pll_bw_hz']} Hz PLL, the target is at {BANDWIDTH_HZ} Hz")
+    if segments < MIN_SEGMENTS or segment_updates < SETTLE_UPDATES + MIN_SEGMENT_UPDATES:
+        raise SystemExit(f"{segments} segments of {segment_updates} updates are too few")
+    t95 = t_quantile(segments - 1)
 
     passed = failed = 0
     seen = set()
     print(
-        f"T = {period * 1e3:.1f} ms, Bn = {BANDWIDTH_HZ:.1f} Hz, "
-        f"first {SETTLE_UPDATES} updates dropped, variances in rad^2"
+        f"T = {period * 1e3:.1f} ms, Bn = {BANDWIDTH_HZ:.1f} Hz, {segments} independent segments "
+        f"of {segment_updates} updates a point, the first {SETTLE_UPDATES} of each dropped"
     )
+    print("Ratio is measured variance over the formula, with a 95% interval from the segment means.")
     print(
-        "C/N0  rate  code     updates  measured  formula  ratio  1-sigma  slips  "
-        "Bn(var)  Bn(impulse)  code rms  prompt loss  verdict"
+        "C/N0  rate  code      measured  formula  ratio  95% interval    slips  Bn(var)  "
+        "Bn(impulse)  code rms  prompt loss  ratio/loss  verdict"
     )
     for point in sorted(points):
         cn0_db, rate, dll, held = points[point]
-        label = f"{cn0_db:4.1f}  {rate:+4.1f}  {'held' if held else f'{dll:3.1f} Hz'}"
+        label = f"{cn0_db:4.1f}  {rate:+4.1f}  {'held ' if held else f'{dll:3.1f} Hz'}"
         data = rows[point]
-        if len(data) < SETTLE_UPDATES + MIN_UPDATES:
-            print(f"{label}  only {len(data)} updates  FAIL")
+        segment_index = data[:, 0].astype(int)
+        update_index = data[:, 1].astype(int)
+        if len(data) != segments * segment_updates or sorted(set(segment_index)) != list(
+            range(segments)
+        ):
+            print(f"{label}  {len(data)} updates in {len(set(segment_index))} segments  FAIL")
             failed += 1
             continue
         seen.add(points[point])
-        data = data[SETTLE_UPDATES:]
-        unwrapped = data[:, 0]
-        code_error = data[:, 1]
-        discriminator = data[:, 2] / 65536.0
+        kept = data[update_index >= SETTLE_UPDATES]
+        kept_segment = segment_index[update_index >= SETTLE_UPDATES]
+        unwrapped = kept[:, 2]
+        code_error = kept[:, 3]
+        discriminator = kept[:, 4] / 65536.0
         error = wrap(unwrapped)
-        slips = int(np.count_nonzero(np.diff(np.round(unwrapped))))
+        slips = sum(
+            int(np.count_nonzero(np.diff(np.round(unwrapped[kept_segment == s]))))
+            for s in range(segments)
+        )
 
-        measured = np.var(2 * np.pi * error)
         cn0 = 10.0 ** (cn0_db / 10.0)
         formula = BANDWIDTH_HZ / cn0 * (1.0 + 1.0 / (2.0 * period * cn0))
-        ratio = measured / formula
-        sigma = max(relative_error(error), batch_error(error - error.mean()))
+        # Batch means: one variance per independent segment
+        batch = np.array(
+            [np.var(2 * np.pi * error[kept_segment == s]) for s in range(segments)]
+        ) / formula
+        ratio = batch.mean()
+        half_width = t95 * batch.std(ddof=1) / np.sqrt(segments)
+        low, high = ratio - half_width, ratio + half_width
+        if low >= 1.0 - TOLERANCE and high <= 1.0 + TOLERANCE:
+            verdict = "PASS"
+        elif high < 1.0 - TOLERANCE or low > 1.0 + TOLERANCE:
+            verdict = "FAIL"
+        else:
+            verdict = "FAIL (interval crosses the limit, more updates needed)"
+        ok = verdict == "PASS"
+        passed += ok
+        failed += not ok
 
         # Loop noise bandwidth two ways, from the discriminator noise it was fed
         noise = wrap(discriminator - error)
         bn_variance = np.var(error) / (2.0 * period * np.var(noise))
-        bn_impulse = impulse_bandwidth(error, noise, period)
+        bn_impulse = np.mean(
+            [
+                impulse_bandwidth(error[kept_segment == s], noise[kept_segment == s], period)
+                for s in range(min(segments, 8))
+            ]
+        )
 
-        # Prompt power lost to the code error, in dB
-        prompt_loss = -10.0 * np.log10(np.mean(np.clip(1.0 - np.abs(code_error), 0.0, 1.0)) ** 2)
-
-        ok = abs(ratio - 1.0) <= TOLERANCE
-        passed += ok
-        failed += not ok
+        # Prompt power lost to the code error, in dB, and the ratio with that loss taken out
+        amplitude = np.clip(1.0 - np.abs(code_error), 0.0, 1.0)
+        loss = np.mean(amplitude**2)
+        prompt_loss = -10.0 * np.log10(loss)
         print(
-            f"{label}  {len(error):7d}  {measured:.5f}  {formula:.5f}  {ratio:5.3f}  "
-            f"{sigma:7.3f}  {slips:5d}  {bn_variance:7.2f}  {bn_impulse:11.2f}  "
+            f"{label}  {ratio * formula:.5f}  {formula:.5f}  {ratio:5.3f}  "
+            f"[{low:5.3f}, {high:5.3f}]  {slips:5d}  {bn_variance:7.2f}  {bn_impulse:11.2f}  "
             f"{np.sqrt(np.mean(code_error**2)):8.4f}  {prompt_loss:8.2f} dB  "
-            f"{'PASS' if ok else 'FAIL'}"
+            f"{ratio * loss:10.3f}  {verdict}"
         )
 
-        # Stimulus checks
-        noise_variance = np.var(np.concatenate([data[:, 4], data[:, 5]]))
-        cordic = np.sqrt(np.mean(wrap(discriminator - data[:, 3]) ** 2)) * 65536
+        # Stimulus checks: prompt noise power and shape, and independence of the segments
+        prompt_noise = np.concatenate([kept[:, 6], kept[:, 7]])
+        noise_variance = np.var(prompt_noise)
+        kurtosis = np.mean((prompt_noise - prompt_noise.mean()) ** 4) / noise_variance**2
+        neighbours = np.corrcoef(batch[:-1], batch[1:])[0, 1]
+        cordic = np.sqrt(np.mean(wrap(discriminator - kept[:, 5]) ** 2)) * 65536
         print(
-            f"      prompt noise {noise_variance:.4f} of nominal, mean error "
-            f"{2 * np.pi * error.mean():+.4f} rad, CORDIC minus atan2 {cordic:.2f} LSB rms"
+            f"      prompt noise {noise_variance:.4f} of nominal, kurtosis {kurtosis:.3f}, "
+            f"mean error {2 * np.pi * error.mean():+.4f} rad, neighbouring segments "
+            f"correlate {neighbours:+.2f}, CORDIC minus atan2 {cordic:.2f} LSB rms"
         )
-        if abs(noise_variance - 1.0) > 0.05:
-            print("      FAIL prompt noise variance off nominal")
+        if abs(noise_variance - 1.0) > 0.05 or abs(kurtosis - 3.0) > 0.1:
+            print("      FAIL prompt noise off nominal")
             failed += 1
 
     for cn0_db, rate, dll, held in sorted(EXPECTED_POINTS - seen):

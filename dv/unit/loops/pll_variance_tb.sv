@@ -152,6 +152,7 @@ module pll_variance_tb;
   real mixing[NUM_TAPS][NUM_TAPS];
 
   ppy_tb_rng rng;
+  longint unsigned run_seed;
   int errors = 0;
   int log_file;
 
@@ -276,10 +277,10 @@ module pll_variance_tb;
     pll_error = pll_errors.pop_front();
   endtask
 
-  // One tracking run: settle then measure, one log line per update
-  task automatic run_point(int point, int total_updates);
+  // One tracking segment: settle then measure, one log line per update
+  task automatic run_segment(int point, int segment, int total_updates);
     int channel = 2 + point;
-    int task_id = 1 + point;
+    int task_id = 1 + (point * 37 + segment) % 255;
     longint epoch = start_sample;
     longint carrier_phase = 0;
     longint code_phase = 0;
@@ -298,9 +299,6 @@ module pll_variance_tb;
     code_word = CHIP_RATE_WORD + int'((longint'(carrier_word) * longint'(CARRIER_RATIO)) >>> 32);
     carrier_word_old = carrier_word;
     code_word_old = code_word;
-
-    $fdisplay(log_file, "point %0d cn0 %.1f doppler %.3f rate %.3f dll_bw_hz %.3f code_held %0d",
-              point, cn0_dbhz, doppler_hz, doppler_rate, real'(dll_bw) / 8.0, hold_code);
 
     for (int k = 0; k < total_updates; k++) begin
       longint first_end;
@@ -398,7 +396,7 @@ module pll_variance_tb;
       d.flags[FLAG_FIRST_OF_TASK] = (k == 0);
       d.flags[FLAG_FIRST_OF_GEN] = (k == 0);
       d.epoch_time = TIME_W'(closing);
-      d.generation = GEN_W'(point);
+      d.generation = GEN_W'(point * 256 + segment);
       d.task_id = TASK_W'(task_id);
       d.channel = CHAN_W'(channel);
       send(d);
@@ -411,8 +409,9 @@ module pll_variance_tb;
                  update.task_id, update.dump_block);
       end
 
-      $fdisplay(log_file, "u %0d %0d %.9f %.6f %0d %.9f %.6f %.6f %0d", point, k, phase_error,
-                code_error, pll_error, prompt_angle, noise_i[TAP_P], noise_q[TAP_P], count);
+      $fdisplay(log_file, "u %0d %0d %0d %.9f %.6f %0d %.9f %.6f %.6f %0d", point, segment, k,
+                phase_error, code_error, pll_error, prompt_angle, noise_i[TAP_P], noise_q[TAP_P],
+                count);
 
       // The new words apply from the first sample of the next block
       carrier_word_old = (closing > first_end) ? carrier_word : carrier_word_old;
@@ -426,48 +425,60 @@ module pll_variance_tb;
 
   initial begin
     string path;
-    int total_updates;
-    longint unsigned seed;
+    int segments;
+    int segment_updates;
+    int point_mask;
 
     if (!$value$plusargs("out=%s", path)) path = "pll_variance.log";
-    if (!$value$plusargs("updates=%d", total_updates)) total_updates = 20250;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("segments=%d", segments)) segments = 40;
+    if (!$value$plusargs("updates=%d", segment_updates)) segment_updates = 2250;
+    if (!$value$plusargs("points=%h", point_mask)) point_mask = 'hff;
+    if (!$value$plusargs("seed=%d", run_seed)) run_seed = 1;
     log_file = $fopen(path, "w");
     if (log_file == 0) $fatal(1, "cannot open %s", path);
-    rng = new(seed);
     setup_constants();
 
     $fdisplay(log_file, "setup tcoh_s %.6f pll_bw_hz %.3f sample_sigma %.2f",
               real'(TCOH_SAMPLES) / SAMPLE_RATE, real'(PLL_BW) / 8.0, SAMPLE_SIGMA);
     $fdisplay(log_file, "setup table_gain %.6f table_power %.6f", table_gain, table_power);
+    $fdisplay(log_file, "setup segments %0d segment_updates %0d", segments, segment_updates);
 
     repeat (3) @(posedge core_clk);
     core_rst_n <= 1'b1;
     @(posedge core_clk);
 
     for (int point = 0; point < NUM_POINTS; point++) begin
+      if (!point_mask[point]) continue;
       cn0_dbhz = CN0_POINTS[point];
-      doppler_hz = 1234.5;
       doppler_rate = RATE_POINTS[point];
       dll_bw = DLL_POINTS[point];
-      carrier_start = 0.3;
-      code_start = 0.05;
       hold_code = HOLD_POINTS[point];
-      start_sample = 41_943_040 + 777;
-      run_point(point, total_updates);
+      $fdisplay(log_file, "point %0d cn0 %.1f rate %.3f dll_bw_hz %.3f code_held %0d", point,
+                cn0_dbhz, doppler_rate, real'(dll_bw) / 8.0, hold_code);
+
+      // Every segment is a new task with its own noise stream and start, so segments are
+      // independent and their variances serve as batch means.
+      for (int segment = 0; segment < segments; segment++) begin
+        rng = new(run_seed * 64'h1_0000_0001 + longint'(point) * 64'h1_0000 + longint'(segment));
+        doppler_hz = 1234.5 + 100.0 * rng.uniform();
+        carrier_start = rng.uniform();
+        code_start = 0.1 * rng.uniform() - 0.05;
+        start_sample = 41_943_040 + longint'(rng.below(1024));
+        run_segment(point, segment, segment_updates);
+      end
     end
 
     $fdisplay(log_file, "end errors %0d", errors);
     $fclose(log_file);
     if (errors != 0) $fatal(1, "%0d stimulus or protocol errors", errors);
-    $display("pll variance run: %0d points of %0d updates written to %s", NUM_POINTS,
-             total_updates, path);
+    $display("pll variance run: %0d segments of %0d updates a point written to %s", segments,
+             segment_updates, path);
     $finish;
   end
 
   // Cycle watchdog
   initial begin
-    repeat (200_000_000) @(posedge core_clk);
+    repeat (2_000_000_000) @(posedge core_clk);
     $fatal(1, "watchdog expired");
   end
 

@@ -24,6 +24,8 @@ module tb_loops;
     input  int fll_bw,
     input  int dll_bw,
     input  int samples,
+    input  int next_samples,
+    input  int early_spacing,
     input  int e_i,
     input  int e_q,
     input  int p_i,
@@ -35,6 +37,15 @@ module tb_loops;
     output int pll_error,
     output int fll_error,
     output int dll_error
+  );
+  import "DPI-C" function void loops_model_gains(
+    input  int  pll_bw,
+    input  int  fll_bw,
+    input  int  dll_bw,
+    input  int  samples,
+    output real pll_gains[3],
+    output real fll_gains[2],
+    output real dll_gains[2]
   );
 
   logic core_clk = 1'b0;
@@ -183,6 +194,8 @@ module tb_loops;
         int'(d.loop.fll_bw),
         int'(d.loop.dll_bw),
         int'(d.loop.tcoh_samples),
+        int'(d.next_tcoh_samples),
+        int'(d.early_spacing),
         d.sums[TAP_E].i,
         d.sums[TAP_E].q,
         d.sums[TAP_P].i,
@@ -247,10 +260,15 @@ module tb_loops;
     d.carrier_freq = $urandom();
     d.code_rate = $urandom_range(32'h7fff_ffff, 1);
     d.loop.tcoh_samples = TCOH_SAMPLES_W'(samples);
+    d.next_tcoh_samples = TCOH_SAMPLES_W'(samples);
+    if ($urandom_range(3) == 0) d.next_tcoh_samples = TCOH_SAMPLES_W'($urandom_range(4092000, 1));
+    d.early_spacing = SPACING_W'($urandom_range(MAX_SPACING));
     d.loop.tcoh_periods = 8'($urandom_range(255, 1));
     d.loop.pll_bw = 8'($urandom_range(255, 0));
     d.loop.fll_bw = 8'($urandom_range(3, 0) == 0 ? 0 : $urandom_range(255, 0));
     d.loop.dll_bw = 8'($urandom_range(255, 0));
+    // Both intervals keep Bn*T within 0.5
+    if (d.next_tcoh_samples > samples) samples = int'(d.next_tcoh_samples);
     while (longint'(d.loop.pll_bw) * samples > 163680000) d.loop.pll_bw = d.loop.pll_bw >> 1;
     while (longint'(d.loop.fll_bw) * samples > 163680000) d.loop.fll_bw = d.loop.fll_bw >> 1;
     while (longint'(d.loop.dll_bw) * samples > 163680000) d.loop.dll_bw = d.loop.dll_bw >> 1;
@@ -386,14 +404,17 @@ module tb_loops;
     verdict($sformatf("gain table readback (%0d rows, %0d selects)", rows, coeffs), errors == 0);
   endtask
 
-  // Closed-loop impulse response; returns the measured Bn*T
-  task automatic measure_bandwidth(bit code_loop, int bw, int samples, int updates,
-                                   output real measured);
+  // Closed-loop impulse response; returns the measured Bn*T. The early and late sums follow the
+  // correlation triangle's straight flanks, 1 - spacing +- error, for an early tap spacing in
+  // chips, so the discriminator stays linear over the whole impulse.
+  task automatic measure_bandwidth(bit code_loop, int bw, int fll_bw, int samples,
+                                   int early_spacing, int updates, output real measured);
     real delta = 0.4;
     real offset = 0.0;  // NCO phase minus true phase at the interval start
     real sum_squares = 0.0;
     real amplitude = 1048576.0;
-    int  seed_word = code_loop ? 32'h0400_0000 : 32'h0123_4567;
+    real spacing_chips = real'(early_spacing) * 0.25;
+    int  seed_word = code_loop ? 32'h4000_0000 : 32'h0123_4567;
     int  word = seed_word;
     update_ready_percent = 100;
     record_ready_percent = 100;
@@ -403,6 +424,8 @@ module tb_loops;
       real   error = ((k == 0) ? delta : 0.0) - mean;
       sum_squares += (mean / delta) ** 2;
       d.loop.tcoh_samples = TCOH_SAMPLES_W'(samples);
+      d.next_tcoh_samples = TCOH_SAMPLES_W'(samples);
+      d.early_spacing = SPACING_W'(early_spacing);
       d.loop.tcoh_periods = 8'd20;
       d.flags[FLAG_WIPED] = 1'b1;
       d.flags[FLAG_FIRST_OF_TASK] = (k == 0);
@@ -416,12 +439,13 @@ module tb_loops;
         d.carrier_freq = 32'h0123_4567;
         d.code_rate = (k == 0) ? seed_word : last_code_word;
         d.sums[TAP_P] = '{0, 32'(int'(amplitude))};
-        d.sums[TAP_E] = '{0, 32'(int'(amplitude * (0.5 + error)))};
-        d.sums[TAP_L] = '{0, 32'(int'(amplitude * (0.5 - error)))};
+        d.sums[TAP_E] = '{0, 32'(int'(amplitude * (1.0 - spacing_chips + error)))};
+        d.sums[TAP_L] = '{0, 32'(int'(amplitude * (1.0 - spacing_chips - error)))};
       end else begin
         d.loop.pll_bw = 8'(bw);
+        d.loop.fll_bw = 8'(fll_bw);
         d.carrier_freq = (k == 0) ? seed_word : last_carrier_word;
-        d.code_rate = 32'h0400_0000;
+        d.code_rate = 32'h4000_0000;
         d.sums[TAP_P] = '{
             32'(int'(amplitude * $sin(TWO_PI * error))),
             32'(int'(amplitude * $cos(TWO_PI * error)))
@@ -437,14 +461,69 @@ module tb_loops;
     measured = 0.5 * sum_squares;
   endtask
 
-  task automatic test_bandwidth(bit code_loop, int bw, int samples, real target, int updates);
+  // The same impulse through the carrier loop in real arithmetic, with the gains of the reference
+  // and ideal discriminators (the FLL sees the change of the mean phase error)
+  function automatic real linear_carrier_bandwidth(int pll_bw, int fll_bw, int samples,
+                                                   int updates);
+    real delta = 0.4;
+    real pll_gains[3];
+    real fll_gains[2];
+    real dll_gains[2];
+    real offset = 0.0;
+    real frequency = 0.0;
+    real rate = 0.0;
+    real word = 0.0;
+    real previous = 0.0;
+    real sum_squares = 0.0;
+    loops_model_gains(pll_bw, fll_bw, 0, samples, pll_gains, fll_gains, dll_gains);
+    for (int k = 0; k < updates; k++) begin
+      real mean = offset + word * samples / 2.0;
+      real error = ((k == 0) ? delta : 0.0) - mean;
+      real change = (k == 0) ? 0.0 : error - previous;
+      sum_squares += (mean / delta) ** 2;
+      previous = error;
+      rate += pll_gains[2] * error + fll_gains[1] * change;
+      frequency += pll_gains[1] * error + fll_gains[0] * change + rate;
+      offset += word * samples;
+      word = frequency + pll_gains[0] * error;
+    end
+    return 0.5 * sum_squares;
+  endfunction
+
+  task automatic test_bandwidth(bit code_loop, int bw, int samples, real target, int updates,
+                                int early_spacing = 2);
+    real   measured;
+    int    start_errors = board.errors;
+    string name;
+    measure_bandwidth(code_loop, bw, 0, samples, early_spacing, updates, measured);
+    name = code_loop ? $sformatf(
+        "DLL noise bandwidth at Bn*T %.2f, early-late spacing %.1f chip",
+        target,
+        0.5 * early_spacing
+    ) : $sformatf(
+        "PLL noise bandwidth at Bn*T %.2f", target
+    );
+    $display("%s: measured Bn*T %.4f, ratio %.4f", name, measured, measured / target);
+    verdict(name, board.errors == start_errors && measured > 0.97 * target &&
+            measured < 1.03 * target);
+  endtask
+
+  // PLL with the FLL assist on, against the same loop in real arithmetic
+  task automatic test_fll_assisted(int pll_bw, int fll_bw, int samples, int updates);
     real measured;
+    real expected = linear_carrier_bandwidth(pll_bw, fll_bw, samples, updates);
+    real alone = linear_carrier_bandwidth(pll_bw, 0, samples, updates);
+    real period = real'(samples) / 40.92e6;
     int  start_errors = board.errors;
-    measure_bandwidth(code_loop, bw, samples, updates, measured);
-    $display("%s Bn*T target %.4f measured %.4f (ratio %.4f)", code_loop ? "DLL" : "PLL", target,
-             measured, measured / target);
-    verdict($sformatf("%s noise bandwidth at Bn*T %.2f", code_loop ? "DLL" : "PLL", target),
-            board.errors == start_errors && measured > 0.97 * target && measured < 1.03 * target);
+    measure_bandwidth(1'b0, pll_bw, fll_bw, samples, 2, updates, measured);
+    $display(
+        "PLL %.1f Hz with FLL %.1f Hz at T = %.0f ms: noise bandwidth %.2f Hz measured, %.2f Hz \
+linear model, %.2f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0, period * 1.0e3,
+        measured / period, expected / period, alone / period);
+    verdict($sformatf("FLL-assisted PLL noise bandwidth, %.0f and %.0f Hz at %.0f ms",
+                      real'(pll_bw) / 8.0, real'(fll_bw) / 8.0, period * 1.0e3),
+            board.errors == start_errors && measured > 0.97 * expected &&
+            measured < 1.03 * expected);
   endtask
 
   // 0.1 rad held constant at 10 Hz and 1 ms, loop open
@@ -457,6 +536,8 @@ module tb_loops;
       dump_t d = '0;
       real   angle = 0.1;
       d.loop.tcoh_samples = TCOH_SAMPLES_W'(40920);
+      d.next_tcoh_samples = TCOH_SAMPLES_W'(40920);
+      d.early_spacing = SPACING_W'(2);
       d.loop.pll_bw = 8'd80;
       d.flags[FLAG_WIPED] = 1'b1;
       d.flags[FLAG_FIRST_OF_TASK] = (k == 0);
@@ -487,18 +568,27 @@ module tb_loops;
     core_rst_n <= 1'b1;
     @(posedge core_clk);
 
-    test_table_readback();
-    test_random(3000);
-    test_burst();
-    test_records_off();
-    test_reset_mid_traffic();
-    test_small_error();
-    test_bandwidth(1'b0, 80, 40920, 0.01, 3000);
-    test_bandwidth(1'b0, 80, 818400, 0.2, 600);
-    test_bandwidth(1'b0, 200, 818400, 0.5, 600);
-    test_bandwidth(1'b1, 80, 40920, 0.01, 3000);
-    test_bandwidth(1'b1, 80, 818400, 0.2, 600);
-    test_bandwidth(1'b1, 200, 818400, 0.5, 600);
+    // The half-chip DLL runs alone, as its own suite entry
+    if ($test$plusargs("dll_spacing")) begin
+      test_bandwidth(1'b1, 80, 40920, 0.01, 3000, 1);
+      test_bandwidth(1'b1, 80, 818400, 0.2, 600, 1);
+      test_bandwidth(1'b1, 200, 818400, 0.5, 600, 1);
+    end else begin
+      test_table_readback();
+      test_random(3000);
+      test_burst();
+      test_records_off();
+      test_reset_mid_traffic();
+      test_small_error();
+      test_bandwidth(1'b0, 80, 40920, 0.01, 3000);
+      test_bandwidth(1'b0, 80, 818400, 0.2, 600);
+      test_bandwidth(1'b0, 200, 818400, 0.5, 600);
+      test_bandwidth(1'b1, 80, 40920, 0.01, 3000);
+      test_bandwidth(1'b1, 80, 818400, 0.2, 600);
+      test_bandwidth(1'b1, 200, 818400, 0.5, 600);
+      test_fll_assisted(80, 40, 40920, 3000);
+      test_fll_assisted(80, 40, 818400, 600);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
