@@ -51,6 +51,7 @@ package ppy_model_pkg;
     bit [15:0] generation;
     bit [37:0] effective_block;
     loop_settings_t settings;
+    bit [22:0] next_samples;
     bit [7:0] task_id;
     bit [511:0] record;
     bit [31:0] carrier_word;
@@ -433,7 +434,7 @@ package ppy_model_pkg;
 
   // Discriminators, gains and filters of the Loop arithmetic section
   class ppy_model_loops;
-    localparam int GAIN_ROWS = 257;
+    localparam int GAIN_ROWS = 17;
     localparam int GAIN_P1 = 0;
     localparam int GAIN_P2 = 1;
     localparam int GAIN_P3 = 2;
@@ -441,8 +442,7 @@ package ppy_model_pkg;
     localparam int GAIN_S2 = 4;
 
     ppy_model_store store;
-    int unsigned gain_mantissa[5][GAIN_ROWS];
-    int gain_exponent[5][GAIN_ROWS];
+    longint gain_entry[5][GAIN_ROWS];
     bit loaded;
     string table_path;
     longint angle_table[16];
@@ -489,31 +489,15 @@ package ppy_model_pkg;
           line, fd
       ) > 0) begin
         int row;
-        int unsigned m[5];
-        int e[5];
+        int entry[5];
         if ($sscanf(
-                line,
-                "%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d",
-                row,
-                m[0],
-                e[0],
-                m[1],
-                e[1],
-                m[2],
-                e[2],
-                m[3],
-                e[3],
-                m[4],
-                e[4]
-            ) != 11 || row < 0 || row >= GAIN_ROWS) begin
+                line, "%d,%d,%d,%d,%d,%d", row, entry[0], entry[1], entry[2], entry[3], entry[4]
+            ) != 6 || row != rows || row >= GAIN_ROWS) begin
           store.fail($sformatf("gain table %s: line not understood: %s", table_path, line));
           $fclose(fd);
           return;
         end
-        for (int n = 0; n < 5; n++) begin
-          gain_mantissa[n][row] = m[n];
-          gain_exponent[n][row] = e[n];
-        end
+        for (int n = 0; n < 5; n++) gain_entry[n][row] = entry[n];
         rows++;
       end
       $fclose(fd);
@@ -637,6 +621,46 @@ package ppy_model_pkg;
       end
     endfunction
 
+    // Coefficient at index j, interpolated between table rows 1/32 of Bn*T apart
+    function void coefficient(int column, int j, output longint unsigned m, output int e);
+      int i = j >> 4;
+      longint value = gain_entry[column][i];
+      if (i < GAIN_ROWS - 1) value += ((gain_entry[column][i+1] - value) * (j % 16)) >>> 4;
+      norm(value, m, e);
+      e -= 14;
+    endfunction
+
+    // Ratio mode of the CORDIC, about 2^15 y / x
+    static function longint unsigned ratio(longint y, longint x);
+      longint z = 0;
+      for (int i = 0; i < 16; i++) begin
+        if (y >= 0) begin
+          y -= x >> i;
+          z += 64'sd1 <<< (18 - i);
+        end else begin
+          y += x >> i;
+          z -= 64'sd1 <<< (18 - i);
+        end
+      end
+      return longint'(z + 4) >> 3;
+    endfunction
+
+    // A 64-bit state value times a gain, in four 16-bit pieces
+    static function longint scale_state(longint v, longint unsigned m, int e);
+      longint total = 0;
+      for (int k = 0; k < 4; k++) begin
+        longint piece = (k == 3) ? longint'(signed'(v[63:48])) : longint'({48'd0, v[16*k+:16]});
+        longint product = piece * longint'(m);
+        longint shifted;
+        int shift = e + 16 * k;
+        if (shift >= 64) shifted = 0;
+        else if (shift >= 0) shifted = product <<< shift;
+        else shifted = product >>> ((-shift > 63) ? 63 : -shift);
+        total += shifted;
+      end
+      return total;
+    endfunction
+
     // Gain times discriminator in state units
     static function longint apply(longint d, longint unsigned m, int e);
       longint product = d * longint'(m);
@@ -670,7 +694,8 @@ package ppy_model_pkg;
 
     // One dump through the loops; returns the words and the expected UPDATE record
     function void update(ppy_model_loop_state ls, bit [511:0] dump, loop_settings_t settings,
-                         int unsigned task_id, int unsigned carrier_ratio,
+                         int unsigned next_samples, int unsigned task_id,
+                         int unsigned carrier_ratio,
                          output int unsigned carrier_word, output int unsigned code_word,
                          output bit [511:0] expected_update);
       bit [15:0] flags = field(dump, 112, 16);
@@ -688,6 +713,10 @@ package ppy_model_pkg;
       int eu, ex, eux, eg2, row;
       longint unsigned gain_pm[3];
       int gain_pe[3];
+      longint unsigned cm, am, bm, sm;
+      int ce, ae, be;
+      longint unsigned code_rate = field(dump, 480, 32);
+      longint spacing;
       longint unsigned fll_m[2], dll_m[2];
       int fll_e[2], dll_e[2];
       longint r_next, f_next, c_next, dw, code_sum;
@@ -724,26 +753,55 @@ package ppy_model_pkg;
       vectoring(early_late[0], early_late[1], 1'b1, unused_angle, mag_early);
       vectoring(early_late[2], early_late[3], 1'b1, unused_angle, mag_late);
       e_d = divide(mag_early, mag_late);
+      if (flags[FLAG_TRUNCATED]) begin
+        e_p = 0;
+        e_f = 0;
+        e_d = 0;
+      end
+
+      // interval ratios a = N_next / N and b = N / N_next, and the DLL spacing factor
+      am = 32768;
+      ae = -15;
+      bm = 32768;
+      be = -15;
+      if (next_samples != settings.tcoh_samples && next_samples != 0) begin
+        longint unsigned mn, mc;
+        int en, ec;
+        norm(next_samples, mn, en);
+        norm(settings.tcoh_samples, mc, ec);
+        norm(ratio(mn, mc), cm, ce);
+        multiply(cm, ce, 32768, en - ec - 30, am, ae);
+        norm(ratio(mc, mn), cm, ce);
+        multiply(cm, ce, 32768, ec - en - 30, bm, be);
+      end
+      spacing = 65536 - longint'(settings.d1) * longint'(code_rate >> 16);
+      if (spacing < 4096) spacing = 4096;
+      if (spacing > 65535) spacing = 65535;
+      sm = spacing;
 
       // gains
       loop_terms(settings.pll_bw, settings.tcoh_samples, mu, eu, mx, ex, mux, eux, row);
-      multiply(gain_mantissa[GAIN_P1][row], gain_exponent[GAIN_P1][row], mu, eu, gain_pm[0],
-               gain_pe[0]);
-      multiply(gain_mantissa[GAIN_P2][row], gain_exponent[GAIN_P2][row], mux, eux, gain_pm[1],
-               gain_pe[1]);
+      coefficient(GAIN_P1, row, cm, ce);
+      multiply(cm, ce, mu, eu, gain_pm[0], gain_pe[0]);
+      multiply(gain_pm[0], gain_pe[0], bm, be, gain_pm[0], gain_pe[0]);
+      coefficient(GAIN_P2, row, cm, ce);
+      multiply(cm, ce, mux, eux, gain_pm[1], gain_pe[1]);
       multiply(mux, eux, mx, ex, mg2, eg2);
-      multiply(gain_mantissa[GAIN_P3][row], gain_exponent[GAIN_P3][row], mg2, eg2, gain_pm[2],
-               gain_pe[2]);
+      coefficient(GAIN_P3, row, cm, ce);
+      multiply(cm, ce, mg2, eg2, gain_pm[2], gain_pe[2]);
       loop_terms(settings.fll_bw, settings.tcoh_samples, mu, eu, mx, ex, mux, eux, row);
-      multiply(gain_mantissa[GAIN_S1][row], gain_exponent[GAIN_S1][row], mu, eu, fll_m[0],
-               fll_e[0]);
-      multiply(gain_mantissa[GAIN_S2][row], gain_exponent[GAIN_S2][row], mux, eux, fll_m[1],
-               fll_e[1]);
+      coefficient(GAIN_S1, row, cm, ce);
+      multiply(cm, ce, mu, eu, fll_m[0], fll_e[0]);
+      coefficient(GAIN_S2, row, cm, ce);
+      multiply(cm, ce, mux, eux, fll_m[1], fll_e[1]);
       loop_terms(settings.dll_bw, settings.tcoh_samples, mu, eu, mx, ex, mux, eux, row);
-      multiply(gain_mantissa[GAIN_S1][row], gain_exponent[GAIN_S1][row], mu, eu, dll_m[0],
-               dll_e[0]);
-      multiply(gain_mantissa[GAIN_S2][row], gain_exponent[GAIN_S2][row], mux, eux, dll_m[1],
-               dll_e[1]);
+      coefficient(GAIN_S1, row, cm, ce);
+      multiply(cm, ce, mu, eu, dll_m[0], dll_e[0]);
+      multiply(dll_m[0], dll_e[0], sm, -15, dll_m[0], dll_e[0]);
+      multiply(dll_m[0], dll_e[0], bm, be, dll_m[0], dll_e[0]);
+      coefficient(GAIN_S2, row, cm, ce);
+      multiply(cm, ce, mux, eux, dll_m[1], dll_e[1]);
+      multiply(dll_m[1], dll_e[1], sm, -15, dll_m[1], dll_e[1]);
 
       // filters
       r_next = ls.r + apply(e_p, gain_pm[2], gain_pe[2]) + apply(e_f, fll_m[1], fll_e[1]);
@@ -756,7 +814,7 @@ package ppy_model_pkg;
       if (wr < 1) wr = 1;
       if (wr > 64'sh7FFF_FFFF) wr = 64'sh7FFF_FFFF;
 
-      ls.r = r_next;
+      ls.r = scale_state(r_next, am, ae);
       ls.f = f_next;
       ls.c = c_next;
       ls.w_prev = wc;
@@ -768,6 +826,7 @@ package ppy_model_pkg;
 
       carrier_word = wc;
       code_word = 32'(wr);
+      flags[FLAG_LOOP_SKIPPED] = 1'b0;
       expected_update = make_header(REC_UPDATE, field(dump, 8, 8), field(dump, 16, 16),
                                     field(dump, 64, 48), flags);
       expected_update = put_field(expected_update, 128, 32, wc);
@@ -2134,12 +2193,14 @@ pending, BUSY expected", cmd.id, index));
                 s.sum_q = sum_q;
                 rec = make_dump(s, epoch_time, !closes, last_carrier, last_code);
                 expected_dumps.push_back(rec);
-                if (closes) begin
+                // truncated dumps update too, with zero discriminators
+                begin
                   due_update_t due;
                   due.epoch = epoch_time;
                   due.generation = s.generation;
                   due.effective_block = b + 1;
                   due.settings = s.active;
+                  due.next_samples = (j == swap_at) ? shadow.tcoh_samples : s.active.tcoh_samples;
                   due.task_id = task_number;
                   due.record = rec;
                   next_due.push_back(due);
@@ -2264,8 +2325,9 @@ pending, BUSY expected", cmd.id, index));
         foreach (next_due[n]) begin
           bit [511:0] expected_update;
           int unsigned loop_words[2];
-          loops.update(ls, next_due[n].record, next_due[n].settings, next_due[n].task_id,
-                       carrier_ratio, loop_words[0], loop_words[1], expected_update);
+          loops.update(ls, next_due[n].record, next_due[n].settings, next_due[n].next_samples,
+                       next_due[n].task_id, carrier_ratio, loop_words[0], loop_words[1],
+                       expected_update);
           next_due[n].carrier_word = loop_words[0];
           next_due[n].code_word = loop_words[1];
           if (update_records) expected_update_queue.push_back(expected_update);

@@ -73,9 +73,49 @@ ANGLES = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
 
 def load_gains(path):
     rows = np.loadtxt(path, delimiter=",", skiprows=1, dtype=np.int64)
-    assert rows.shape == (257, 11) and list(rows[:, 0]) == list(range(257))
-    return {name: [(int(r[1 + 2 * k]), int(r[2 + 2 * k])) for r in rows]
+    assert rows.shape == (17, 6) and list(rows[:, 0]) == list(range(17))
+    return {name: [int(r[1 + k]) for r in rows]
             for k, name in enumerate(["P1", "P2", "P3", "S1", "S2"])}
+
+
+def coefficient(column, j):
+    """Table coefficient at index j, interpolated between rows 1/32 of Bn*T apart."""
+    i, f = j >> 4, j % 16
+    v = column[i] if i == 16 else column[i] + (((column[i + 1] - column[i]) * f) >> 4)
+    m, e = pf(v)
+    return (m, e - 14)
+
+
+def cordic_ratio(y, x):
+    z = 0
+    for i in range(16):
+        if y >= 0:
+            y, z = y - (x >> i), z + (1 << (18 - i))
+        else:
+            y, z = y + (x >> i), z - (1 << (18 - i))
+    return (z + 4) >> 3
+
+
+def interval_ratios(n, n_next):
+    """a = n_next / n and b = n / n_next as gains."""
+    if n_next in (n, 0):
+        return (32768, -15), (32768, -15)
+    mn, en = pf(n_next)
+    mc, ec = pf(n)
+    a = pf_mul(pf(cordic_ratio(mn, mc)), (32768, en - ec - 30))
+    b = pf_mul(pf(cordic_ratio(mc, mn)), (32768, ec - en - 30))
+    return a, b
+
+
+def scale_state(v, g):
+    """64-bit state times a gain in four 16-bit pieces."""
+    total = 0
+    for k in range(4):
+        piece = s_wrap((v >> 48) & 0xFFFF, 16) if k == 3 else (v >> (16 * k)) & 0xFFFF
+        shift = g[1] + 16 * k
+        product = piece * g[0]
+        total += product << shift if shift >= 0 else product >> -shift
+    return s64(total % (1 << 64))
 
 
 def scale16(values):
@@ -156,8 +196,9 @@ class Loops:
         self.g = gains
         self.valid = False
 
-    def update(self, dump, bws, n, task, ratio):
+    def update(self, dump, bws, n, n_next, d1, task, ratio):
         flags = get(dump, 112, 16)
+        code_rate = get(dump, 480, 32)
         wiped = (flags >> 3) & 1
         sums = [s_wrap(get(dump, 128 + 32 * k, 32), 32) for k in range(10)]
         if (flags >> 4) & 1 or not self.valid or self.task != task:
@@ -178,15 +219,20 @@ class Loops:
         _, me = cordic_vector(el[0], el[1], True)
         _, ml = cordic_vector(el[2], el[3], True)
         e_d = cordic_divide(me, ml)
+        if (flags >> 1) & 1:
+            e_p = e_f = e_d = 0
+        a, b = interval_ratios(n, n_next)
+        sigma = (min(65535, max(4096, 65536 - d1 * (code_rate >> 16))), -15)
 
         u, x, ux, j = loop_row(bws[0], n)
-        g1 = pf_mul(self.g["P1"][j], u)
-        g2 = pf_mul(self.g["P2"][j], ux)
-        g3 = pf_mul(self.g["P3"][j], pf_mul(ux, x))
+        g1 = pf_mul(pf_mul(coefficient(self.g["P1"], j), u), b)
+        g2 = pf_mul(coefficient(self.g["P2"], j), ux)
+        g3 = pf_mul(coefficient(self.g["P3"], j), pf_mul(ux, x))
         u, x, ux, j = loop_row(bws[1], n)
-        h1, h2 = pf_mul(self.g["S1"][j], u), pf_mul(self.g["S2"][j], ux)
+        h1, h2 = pf_mul(coefficient(self.g["S1"], j), u), pf_mul(coefficient(self.g["S2"], j), ux)
         u, x, ux, j = loop_row(bws[2], n)
-        k1, k2 = pf_mul(self.g["S1"][j], u), pf_mul(self.g["S2"][j], ux)
+        k1 = pf_mul(pf_mul(pf_mul(coefficient(self.g["S1"], j), u), sigma), b)
+        k2 = pf_mul(pf_mul(coefficient(self.g["S2"], j), ux), sigma)
 
         r = s64(self.r + gain_apply(e_p, g3) + gain_apply(e_f, h2))
         f = s64(self.f + gain_apply(e_p, g2) + gain_apply(e_f, h1) + r)
@@ -194,10 +240,11 @@ class Loops:
         dw = s_wrap(wc - self.w_prev, 32)
         c = s64(self.c + gain_apply(e_d, k2) + dw * ratio)
         wr = min((1 << 31) - 1, max(1, s64(c + gain_apply(e_d, k1)) >> 32))
-        self.r, self.f, self.c, self.w_prev = r, f, c, wc
+        self.r, self.f, self.c, self.w_prev = scale_state(r, a), f, c, wc
         self.h, self.h_valid, self.valid, self.task = p, True, True, task
 
-        upd = header(REC_UPDATE, get(dump, 8, 8), get(dump, 16, 16), get(dump, 64, 48), flags)
+        upd = header(REC_UPDATE, get(dump, 8, 8), get(dump, 16, 16), get(dump, 64, 48),
+                     flags & ~0x20)
         upd = put(upd, 128, 32, wc)
         upd = put(upd, 160, 32, wr)
         upd = put(upd, 192, 32, e_p & M32)
@@ -208,12 +255,15 @@ class Loops:
 
 
 def spec_example(gains):
-    """Figures of the worked example in the Loop arithmetic section."""
+    """Figures of the worked examples in the Loop arithmetic section."""
     u, x, ux, j = loop_row(80, 40920)
     assert u == (33587, -37) and x == (41942, -22) and j == 5, (u, x, j)
-    g2 = pf_mul(gains["P2"][j], ux)
-    g3 = pf_mul(gains["P3"][j], pf_mul(ux, x))
-    assert gain_apply(1043, g3) == 13_998_103 and gain_apply(1043, g2) == 1_232_275_296
+    g1 = pf_mul(coefficient(gains["P1"], j), u)
+    g2 = pf_mul(coefficient(gains["P2"], j), ux)
+    g3 = pf_mul(coefficient(gains["P3"], j), pf_mul(ux, x))
+    assert gain_apply(1043, g3) == 14_062_247 and gain_apply(1043, g2) == 1_235_012_128
+    a, b = interval_ratios(40920, 818400)
+    assert a == (40961, -11) and b == (52430, -20) and pf_mul(g1, b) == (40320, -40), (a, b)
 
 
 class Scenario:
@@ -383,10 +433,11 @@ def reference(sc, gains):
                     if not closes:
                         rec = put(rec, 112, 16, flags | 0x20)
                     recs.append(rec)
-                    if closes:
-                        new_words, upd = loops.update(rec, bws, tcoh * length * sc.spc, 1, sc.ratio)
-                        if sc.update_records:
-                            recs.append(upd)
+                    next_tcoh = sc.recfg[3] if e == swap_at else tcoh
+                    new_words, upd = loops.update(rec, bws, tcoh * length * sc.spc,
+                                                  next_tcoh * length * sc.spc, d1, 1, sc.ratio)
+                    if sc.update_records:
+                        recs.append(upd)
                     first_gen = first_task = False
                     periods = 0
                     sums[:] = 0

@@ -84,18 +84,18 @@ module ppy_model_selftest;
 
         // worked example of the Loop arithmetic section
         "E": begin
-          longint unsigned mu, mx, mux, m3, mg2, mg3;
-          int eu, ex, eux, e3, eg2, eg3, row;
+          longint unsigned mu, mx, mux, m3, mg2, mg3, mc;
+          int eu, ex, eux, e3, eg2, eg3, ec, row;
           bit ok;
           model.loops.loop_terms(80, 40920, mu, eu, mx, ex, mux, eux, row);
           ppy_model_loops::multiply(mux, eux, mx, ex, m3, e3);
-          ppy_model_loops::multiply(model.loops.gain_mantissa[2][row],
-                                    model.loops.gain_exponent[2][row], m3, e3, mg3, eg3);
-          ppy_model_loops::multiply(model.loops.gain_mantissa[1][row],
-                                    model.loops.gain_exponent[1][row], mux, eux, mg2, eg2);
+          model.loops.coefficient(2, row, mc, ec);
+          ppy_model_loops::multiply(mc, ec, m3, e3, mg3, eg3);
+          model.loops.coefficient(1, row, mc, ec);
+          ppy_model_loops::multiply(mc, ec, mux, eux, mg2, eg2);
           ok = model.loops.defined() && mu == 33587 && eu == -37 && mx == 41942 && ex == -22 &&
-              row == 5 && ppy_model_loops::apply(1043, mg3, eg3) == 13998103 &&
-              ppy_model_loops::apply(1043, mg2, eg2) == 1232275296;
+              row == 5 && ppy_model_loops::apply(1043, mg3, eg3) == 14062247 &&
+              ppy_model_loops::apply(1043, mg2, eg2) == 1235012128;
           if (ok) passed++;
           else failed++;
           $display("%s spec_loop_example: u (%0d, %0d) x (%0d, %0d) row %0d", ok ? "PASS" : "FAIL",

@@ -26,8 +26,8 @@ struct State {
     bool valid = false;
 };
 
-constexpr int ROWS = 257;
-Pf table_coeffs[ROWS][5];
+constexpr int ROWS = 17;
+int64_t table_entries[ROWS][5];
 bool table_loaded = false;
 std::map<int, State> states;
 
@@ -145,13 +145,13 @@ void load_table(const char *path) {
     if (!fgets(line, sizeof line, f)) exit(2);
     int rows = 0;
     while (fgets(line, sizeof line, f)) {
-        int v[11];
-        if (sscanf(line, "%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d", &v[0], &v[1], &v[2], &v[3], &v[4],
-                   &v[5], &v[6], &v[7], &v[8], &v[9], &v[10]) != 11) {
+        int v[6];
+        if (sscanf(line, "%d,%d,%d,%d,%d,%d", &v[0], &v[1], &v[2], &v[3], &v[4], &v[5]) != 6 ||
+            v[0] != rows || rows >= ROWS) {
             fprintf(stderr, "loops_model: bad table line %s", line);
             exit(2);
         }
-        for (int c = 0; c < 5; c++) table_coeffs[v[0]][c] = {uint32_t(v[1 + 2 * c]), v[2 + 2 * c]};
+        for (int c = 0; c < 5; c++) table_entries[rows][c] = v[1 + c];
         rows++;
     }
     fclose(f);
@@ -162,13 +162,56 @@ void load_table(const char *path) {
     table_loaded = true;
 }
 
+// Coefficient at index j (Bn*T times 512), interpolated between rows 1/32 apart
+Pf coefficient(int j, int column) {
+    const int i = j >> 4, f = j & 15;
+    int64_t v = table_entries[i][column];
+    if (i < ROWS - 1) v += asr((table_entries[i + 1][column] - v) * f, 4);
+    Pf c = norm(uint64_t(v));
+    c.e -= 14;
+    return c;
+}
+
+// Ratio mode of the CORDIC, about 2^15 y / x
+uint32_t ratio(uint32_t y_in, uint32_t x_in) {
+    int64_t x = x_in, y = y_in, z = 0;
+    for (int i = 0; i < 16; i++) {
+        if (y >= 0) {
+            y -= x >> i;
+            z += int64_t(1) << (18 - i);
+        } else {
+            y += x >> i;
+            z -= int64_t(1) << (18 - i);
+        }
+    }
+    return uint32_t((z + 4) >> 3);
+}
+
+// 64-bit state value times a gain, in four 16-bit pieces
+int64_t scale_state(int64_t v, Pf g) {
+    uint64_t total = 0;
+    for (int k = 0; k < 4; k++) {
+        int64_t piece = k == 3 ? int64_t(int16_t(uint16_t(uint64_t(v) >> 48)))
+                               : int64_t((uint64_t(v) >> (16 * k)) & 0xffff);
+        int64_t p = piece * int64_t(g.m);
+        int s = g.e + 16 * k;
+        uint64_t shifted;
+        if (s >= 0) shifted = s >= 64 ? 0 : uint64_t(p) << s;
+        else shifted = uint64_t(asr(p, -s > 63 ? 63 : -s));
+        total += shifted;
+    }
+    return int64_t(total);
+}
+
 struct Gains {
-    Pf g1, g2, g3, h1, h2, k1, k2;
+    Pf g1, g2, g3, h1, h2, k1, k2, a;
 };
 
-// Gains of the three loops from their bandwidths and the interval length
-Gains loop_gains(int pll_bw, int fll_bw, int dll_bw, uint32_t samples) {
+// Gains of the three loops from their bandwidths, the interval lengths and the spacing
+Gains loop_gains(int pll_bw, int fll_bw, int dll_bw, uint32_t samples, uint32_t next_samples,
+                 int early_spacing, uint32_t code_rate) {
     const Pf scale = {53740, -44};
+    const Pf unity = {32768, -15};
     const Pf n = norm(samples);
     Pf u, x, ux;
     int j;
@@ -178,17 +221,33 @@ Gains loop_gains(int pll_bw, int fll_bw, int dll_bw, uint32_t samples) {
         ux = mul(u, x);
         j = row(x);
     };
+
+    // interval ratios a = N_next / N and b = N / N_next
+    Pf a = unity, b = unity;
+    if (next_samples != samples && next_samples != 0) {
+        const Pf next = norm(next_samples);
+        a = mul(norm(ratio(next.m, n.m)), {32768, next.e - n.e - 30});
+        b = mul(norm(ratio(n.m, next.m)), {32768, n.e - next.e - 30});
+    }
+
+    // spacing factor
+    int64_t spacing = 65536 - int64_t(early_spacing) * int64_t(code_rate >> 16);
+    if (spacing < 4096) spacing = 4096;
+    if (spacing > 65535) spacing = 65535;
+    const Pf sigma = {uint32_t(spacing), -15};
+
     Gains g;
+    g.a = a;
     terms(pll_bw);
-    g.g1 = mul(table_coeffs[j][0], u);
-    g.g2 = mul(table_coeffs[j][1], ux);
-    g.g3 = mul(table_coeffs[j][2], mul(ux, x));
+    g.g1 = mul(mul(coefficient(j, 0), u), b);
+    g.g2 = mul(coefficient(j, 1), ux);
+    g.g3 = mul(coefficient(j, 2), mul(ux, x));
     terms(fll_bw);
-    g.h1 = mul(table_coeffs[j][3], u);
-    g.h2 = mul(table_coeffs[j][4], ux);
+    g.h1 = mul(coefficient(j, 3), u);
+    g.h2 = mul(coefficient(j, 4), ux);
     terms(dll_bw);
-    g.k1 = mul(table_coeffs[j][3], u);
-    g.k2 = mul(table_coeffs[j][4], ux);
+    g.k1 = mul(mul(mul(coefficient(j, 3), u), sigma), b);
+    g.k2 = mul(mul(coefficient(j, 4), ux), sigma);
     return g;
 }
 
@@ -205,18 +264,19 @@ void loops_model_init(const char *table_path) {
 
 void loops_model_reset() { states.clear(); }
 
-// Entry of the correction table; returns 0 outside it
-int loops_model_coeff(int row, int coeff, int *mantissa, int *exponent) {
-    if (!table_loaded || row < 0 || row >= ROWS || coeff < 0 || coeff >= 5) return 0;
-    *mantissa = int(table_coeffs[row][coeff].m);
-    *exponent = table_coeffs[row][coeff].e;
+// Entry of the correction table and its step to the next row; returns 0 outside it
+int loops_model_entry(int row, int column, int *base, int *step) {
+    if (!table_loaded || row < 0 || row >= ROWS || column < 0 || column >= 5) return 0;
+    *base = int(table_entries[row][column]);
+    *step = row + 1 < ROWS ? int(table_entries[row + 1][column] - table_entries[row][column]) : 0;
     return 1;
 }
 
 // Gains as real numbers, NCO cycles (or chips) per sample per cycle (or chip) of discriminator
-void loops_model_gains(int pll_bw, int fll_bw, int dll_bw, int samples, double *pll_gains,
-                       double *fll_gains, double *dll_gains) {
-    const Gains g = loop_gains(pll_bw, fll_bw, dll_bw, uint32_t(samples));
+void loops_model_gains(int pll_bw, int fll_bw, int dll_bw, int samples, int early_spacing,
+                       int code_rate, double *pll_gains, double *fll_gains, double *dll_gains) {
+    const Gains g = loop_gains(pll_bw, fll_bw, dll_bw, uint32_t(samples), uint32_t(samples),
+                               early_spacing, uint32_t(code_rate));
     pll_gains[0] = value(g.g1);
     pll_gains[1] = value(g.g2);
     pll_gains[2] = value(g.g3);
@@ -226,7 +286,7 @@ void loops_model_gains(int pll_bw, int fll_bw, int dll_bw, int samples, double *
     dll_gains[1] = value(g.k2);
 }
 
-// Returns 1 when the dump produces an update
+// Every dump produces an update; returns 1
 int loops_model_dump(int channel, int task, int flags, int carrier_freq, int code_rate, int ratio,
                      int pll_bw, int fll_bw, int dll_bw, int samples, int next_samples,
                      int early_spacing, int e_i, int e_q, int p_i, int p_q, int l_i, int l_q,
@@ -238,7 +298,6 @@ int loops_model_dump(int channel, int task, int flags, int carrier_freq, int cod
     }
     const bool first_of_gen = flags & 1, truncated = flags & 2, wiped = flags & 8,
                first_of_task = flags & 16;
-    if (truncated) return 0;
     State &s = states[channel];
     if (first_of_task || !s.valid || s.task != uint8_t(task)) {
         s = State();
@@ -268,9 +327,11 @@ int loops_model_dump(int channel, int task, int flags, int carrier_freq, int cod
         vector(pair[0], pair[1], wiped, &fll, &unused_mag);
     }
     int16_t dll = divide(mag_e, mag_l);
+    if (truncated) pll = fll = dll = 0;
 
     // gains
-    const Gains g = loop_gains(pll_bw, fll_bw, dll_bw, uint32_t(samples));
+    const Gains g = loop_gains(pll_bw, fll_bw, dll_bw, uint32_t(samples), uint32_t(next_samples),
+                               early_spacing, uint32_t(code_rate));
 
     // filter
     s.rate = add(add(s.rate, term(pll, g.g3)), term(fll, g.h2));
@@ -283,6 +344,7 @@ int loops_model_dump(int channel, int task, int flags, int carrier_freq, int cod
     if (wr < 1) wr = 1;
     if (wr > 0x7fffffff) wr = 0x7fffffff;
 
+    s.rate = scale_state(s.rate, g.a);
     s.last_carrier = wc;
     s.history_i = prompt[0];
     s.history_q = prompt[1];

@@ -7,11 +7,11 @@ module tb_loops;
 
   import "DPI-C" function void loops_model_init(input string table_path);
   import "DPI-C" function void loops_model_reset();
-  import "DPI-C" function int loops_model_coeff(
+  import "DPI-C" function int loops_model_entry(
     input  int row,
-    input  int coeff,
-    output int mantissa,
-    output int exponent
+    input  int column,
+    output int base,
+    output int step
   );
   import "DPI-C" function int loops_model_dump(
     input  int channel,
@@ -43,6 +43,8 @@ module tb_loops;
     input  int  fll_bw,
     input  int  dll_bw,
     input  int  samples,
+    input  int  early_spacing,
+    input  int  code_rate,
     output real pll_gains[3],
     output real fll_gains[2],
     output real dll_gains[2]
@@ -82,16 +84,18 @@ module tb_loops;
 
   // Second table instance for the readback test
   logic                                                       table_enable = 1'b0;
-  logic               [       ppy_loops_pkg::TABLE_ROW_W-1:0] table_row = '0;
+  logic               [     ppy_loops_pkg::TABLE_INDEX_W-1:0] table_row = '0;
   logic               [$clog2(ppy_loops_pkg::NUM_COEFFS)-1:0] table_coeff = '0;
-  ppy_loops_pkg::pf_t                                         table_value;
+  logic               [     ppy_loops_pkg::TABLE_VALUE_W-1:0] table_base;
+  logic signed        [     ppy_loops_pkg::TABLE_VALUE_W-1:0] table_step;
 
   ppy_loop_gain_table u_table (
       .clk   (core_clk),
       .enable(table_enable),
       .row   (table_row),
       .coeff (table_coeff),
-      .value (table_value)
+      .base  (table_base),
+      .step  (table_step)
   );
 
   // Scoreboard
@@ -208,7 +212,10 @@ module tb_loops;
         fll,
         dll
     );
-    if (produced != 0) begin
+    if (produced == 0) begin
+      board.errors++;
+      $display("ERROR the reference made no update for a dump");
+    end else begin
       nco_update_t  update;
       block_index_t block = d.epoch_time[TIME_W-1:10];
       update = '{code, carrier, block, d.task_id, d.channel};
@@ -365,38 +372,36 @@ module tb_loops;
     verdict("core reset in mid-traffic", board.errors == start_errors && board.empty());
   endtask
 
-  // Every row and coefficient select of the banked table against the CSV,
-  // with zero outside the table
+  // Every row and coefficient select of the table against the CSV, each entry with its step to
+  // the next row, and zero outside the table
   task automatic test_table_readback();
     int errors = 0;
-    int rows = 1 << ppy_loops_pkg::TABLE_ROW_W;
+    int rows = 1 << ppy_loops_pkg::TABLE_INDEX_W;
     int coeffs = 1 << $bits(table_coeff);
     for (int row = 0; row < rows; row++) begin
       for (int coeff = 0; coeff < coeffs; coeff++) begin
-        int mantissa = 0;
-        int exponent = 0;
-        ppy_loops_pkg::pf_t want = '0;
-        if (loops_model_coeff(row, coeff, mantissa, exponent) != 0) begin
-          want.mantissa = ppy_loops_pkg::MANT_W'(mantissa);
-          want.exponent = ppy_loops_pkg::EXP_W'(exponent);
-        end
+        int base = 0;
+        int step = 0;
+        void'(loops_model_entry(row, coeff, base, step));
         table_enable <= 1'b1;
-        table_row    <= ppy_loops_pkg::TABLE_ROW_W'(row);
+        table_row    <= ppy_loops_pkg::TABLE_INDEX_W'(row);
         table_coeff  <= $bits(table_coeff)'(coeff);
         @(posedge core_clk);
         table_enable <= 1'b0;
         // the value must hold while enable is low
         @(posedge core_clk);
         #0;
-        if (table_value !== want) begin
+        if (int'(table_base) !== base || int'(table_step) !== step) begin
           errors++;
           if (errors < 10)
             $display(
-                "ERROR table row %0d coefficient %0d: got %h, want %h",
+                "ERROR table row %0d coefficient %0d: got %0d step %0d, want %0d step %0d",
                 row,
                 coeff,
-                table_value,
-                want
+                table_base,
+                table_step,
+                base,
+                step
             );
         end
       end
@@ -475,7 +480,8 @@ module tb_loops;
     real word = 0.0;
     real previous = 0.0;
     real sum_squares = 0.0;
-    loops_model_gains(pll_bw, fll_bw, 0, samples, pll_gains, fll_gains, dll_gains);
+    loops_model_gains(pll_bw, fll_bw, 0, samples, 2, 32'h4000_0000, pll_gains, fll_gains,
+                      dll_gains);
     for (int k = 0; k < updates; k++) begin
       real mean = offset + word * samples / 2.0;
       real error = ((k == 0) ? delta : 0.0) - mean;
@@ -551,7 +557,7 @@ linear model, %.2f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0
       send(d);
       drain(5000);
       if (k == 0) first_word = last_carrier_word;
-      if (k > 0) predicted += 0.28691 + (k + 1) * 0.0032592;
+      if (k > 0) predicted += 0.287548 + (k + 1) * 0.0032741;
     end
     moved = real'(last_carrier_word - first_word);
     $display("small error: carrier word moved %.0f LSB over 49 updates, predicted %.2f", moved,
