@@ -532,6 +532,115 @@ linear model, %.2f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0
             measured < 1.03 * expected);
   endtask
 
+  // Noise-free carrier at a constant Doppler rate through a schedule of (N, bw, count) settings,
+  // closed with an ideal NCO that applies each update from the start of the next interval. The
+  // mean phase error of every interval is returned in cycles, with its start time.
+  task automatic run_trajectory(int channel, int task_id, real rate_hz_s, int samples[$],
+                                int bw[$], int counts[$], output real errors[$],
+                                output real starts[$]);
+    real doppler_hz = 1000.0;
+    real offset = 0.0;  // NCO minus true phase at the interval start
+    real time_s = 0.0;
+    int  word = int'(doppler_hz / 40.92e6 * 4294967296.0);
+    int  k = 0;
+    errors.delete();
+    starts.delete();
+    update_ready_percent = 100;
+    record_ready_percent = 100;
+    foreach (samples[phase]) begin
+      for (int n = 0; n < counts[phase]; n++) begin
+        dump_t d = '0;
+        real   period = real'(samples[phase]) / 40.92e6;
+        real   re = 0.0;
+        real   im = 0.0;
+        real   error;
+        bit    last = (n == counts[phase] - 1) && (phase + 1 < samples.size());
+
+        // mean phasor of true minus NCO phase over the interval, at 64 points
+        for (int p = 0; p < 64; p++) begin
+          real t = (real'(p) + 0.5) / 64.0 * period;
+          real true_phase = doppler_hz * t + rate_hz_s * (time_s * t + 0.5 * t * t);
+          real nco_phase = offset + real'(word) / 4294967296.0 * 40.92e6 * t;
+          re += $cos(TWO_PI * (true_phase - nco_phase));
+          im += $sin(TWO_PI * (true_phase - nco_phase));
+        end
+        error = $atan2(im, re) / TWO_PI;
+        errors.push_back(error);
+        starts.push_back(time_s);
+
+        d.loop.tcoh_samples = TCOH_SAMPLES_W'(samples[phase]);
+        d.next_tcoh_samples = TCOH_SAMPLES_W'(last ? samples[phase+1] : samples[phase]);
+        d.early_spacing = SPACING_W'(2);
+        d.loop.tcoh_periods = 8'd1;
+        d.loop.pll_bw = 8'(bw[phase]);
+        d.flags[FLAG_WIPED] = 1'b1;
+        d.flags[FLAG_FIRST_OF_TASK] = (k == 0);
+        d.flags[FLAG_FIRST_OF_GEN] = (n == 0);
+        d.channel = CHAN_W'(channel);
+        d.task_id = 8'(task_id);
+        d.epoch_time = 48'(longint'((time_s + period) * 40.92e6));
+        d.carrier_ratio = 32'h002a_8000;
+        d.carrier_freq = word;
+        d.code_rate = 32'h4000_0000;
+        d.sums[TAP_P] = '{32'(int'(1.0e6 * $sin(TWO_PI * error))),
+                          32'(int'(1.0e6 * $cos(TWO_PI * error)))};
+        d.sums[TAP_E] = '{0, 32'd500000};
+        d.sums[TAP_L] = '{0, 32'd500000};
+        send(d);
+        drain(5000);
+
+        // true phase and NCO phase advance over the interval
+        offset += real'(word) / 4294967296.0 * real'(samples[phase]) -
+            (doppler_hz * period + rate_hz_s * (time_s * period + 0.5 * period * period));
+        offset -= $floor(offset + 0.5);
+        time_s += period;
+        word = last_carrier_word;
+        k++;
+      end
+    end
+  endtask
+
+  // Largest phase error of the dumps that start in [from, to), in degrees
+  function automatic real largest(real errors[$], real starts[$], real from, real to);
+    real result = 0.0;
+    foreach (errors[n])
+    if (starts[n] >= from - 1.0e-9 && starts[n] < to - 1.0e-9) begin
+      real magnitude = 360.0 * ((errors[n] < 0.0) ? -errors[n] : errors[n]);
+      if (magnitude > result) result = magnitude;
+    end
+    return result;
+  endfunction
+
+  // tcoh 1 -> 20 -> 100 ms with the PLL 10 -> 5 Hz at the second change, 1 g on L1. Every dump
+  // within the window after a change must stay inside the envelope of the same run without
+  // that change over the same span.
+  task automatic test_phase_continuity();
+    localparam real Rate = 51.0;
+    localparam real Window = 1.0;
+    real errors[$], starts[$], reference[$], reference_starts[$];
+    real change[2] = '{3.0, 6.0};
+    int start_errors = board.errors;
+    bit ok = 1;
+    run_trajectory(20, 31, Rate, '{40920, 818400, 4092000}, '{80, 80, 40}, '{3000, 150, 50},
+                   errors, starts);
+    for (int c = 0; c < 2; c++) begin
+      real seen;
+      real envelope;
+      if (c == 0)
+        run_trajectory(21, 32, Rate, '{40920}, '{80}, '{4000}, reference, reference_starts);
+      else
+        run_trajectory(22, 33, Rate, '{40920, 818400}, '{80, 80}, '{3000, 200}, reference,
+                       reference_starts);
+      seen = largest(errors, starts, change[c], change[c] + Window);
+      envelope = largest(reference, reference_starts, change[c] - Window, change[c] + Window);
+      $display("phase continuity: change %0d at %.0f s, largest error %.3f deg in the next %.0f s, \
+envelope without the change %.3f deg", c + 1, change[c], seen, Window, envelope);
+      if (seen > envelope) ok = 0;
+    end
+    verdict("carrier phase error within the envelope across tcoh 1, 20, 100 ms and PLL 10, 5 Hz",
+            ok && board.errors == start_errors);
+  endtask
+
   // 0.1 rad held constant at 10 Hz and 1 ms, loop open
   task automatic test_small_error();
     int  start_errors = board.errors;
@@ -574,8 +683,10 @@ linear model, %.2f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0
     core_rst_n <= 1'b1;
     @(posedge core_clk);
 
-    // The half-chip DLL runs alone, as its own suite entry
-    if ($test$plusargs("dll_spacing")) begin
+    // The half-chip DLL and the phase continuity run alone, each as its own suite entry
+    if ($test$plusargs("continuity")) begin
+      test_phase_continuity();
+    end else if ($test$plusargs("dll_spacing")) begin
       test_bandwidth(1'b1, 80, 40920, 0.01, 3000, 1);
       test_bandwidth(1'b1, 80, 818400, 0.2, 600, 1);
       test_bandwidth(1'b1, 200, 818400, 0.5, 600, 1);
