@@ -1895,6 +1895,22 @@ NCO words stays small against the response. The Bn·T = 0.01 point uses
 carrier word figures below are from ``make test-loops``, and the variance
 figures from ``make pll-variance``.
 
+The DLL is measured at 0.25 chip per sample with early spacings of 2 and 1
+samples, so early and late are one chip and half a chip apart. Its early and
+late sums follow the straight flanks of the correlation triangle, so the
+discriminator stays linear over the impulse. With the FLL on, the impulse
+reaches the FLL through the change of the prompt phase, and the expected
+figure is that of the same impulse through the filter in real arithmetic with
+the gains of the reference model. The FLL treats every step of the prompt
+phase as a frequency error, so with the assist on the noise bandwidth to
+phase noise is far above the PLL's own.
+
+The phase continuity figures are from ``make test-loops-continuity``. That
+run takes a noise-free carrier at 51 Hz/s through tcoh 1, 20 and 100 ms,
+with the PLL at 10 Hz and then 5 Hz at the last change, on interval
+boundaries. Each change is compared with the same run without it, over 1 s
+after the change and 1 s either side of it in the reference run.
+
 .. list-table::
    :header-rows: 1
 
@@ -1912,7 +1928,16 @@ figures from ``make pll-variance``.
      - 18 LSB
    * - PLL phase-error variance, wiped pilot, T = 20 ms, 10 Hz, 25 and 30 dB-Hz
      - within 15% of (Bn / (C/N0)) · (1 + 1 / (2 · T · C/N0))
-     - 7 of 8 points within the target, see below
+     - 6 of 8 points within the target, see below
+   * - DLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5, early and late half a chip apart
+     - within 3% of Bn
+     - 0.982, 1.000, 0.999 of Bn
+   * - PLL 10 Hz with FLL 5 Hz, noise bandwidth at T = 1 ms and 20 ms
+     - within 3% of the same loop in real arithmetic
+     - 8,994 Hz and 41.82 Hz, against 8,983 Hz and 41.82 Hz (10.0 Hz without the FLL)
+   * - Largest carrier phase error after tcoh 1 to 20 ms and 20 to 100 ms with PLL 10 to 5 Hz, at 51 Hz/s
+     - within that of the run without the change
+     - 7.38 deg against 1.64 deg, and 111.4 deg against 0.33 deg, a known issue
 
 The variance run closes the loop for 20,250 updates, of which the first 250
 are dropped, at each of eight points: 25 and 30 dB-Hz, a Doppler rate of 0 or -1 Hz/s, and the code either

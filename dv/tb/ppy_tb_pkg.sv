@@ -18,6 +18,7 @@ package ppy_tb_pkg;
   `include "ppy_tb_tests.svh"
   `include "ppy_tb_sync_tests.svh"
   `include "ppy_tb_search_tests.svh"
+  `include "ppy_tb_loop_tests.svh"
 
   function automatic ppy_tb_test make_test(string name, ppy_tb_env env);
     ppy_tb_test_smoke smoke;
@@ -165,6 +166,10 @@ package ppy_tb_pkg;
       "sync_checks": begin
         sync_checks = new(env);
         return sync_checks;
+      end
+      "loop_continuity": begin
+        ppy_tb_test_loop_continuity loop_continuity = new(env);
+        return loop_continuity;
       end
       default: return make_search_test(name, env);
     endcase

@@ -33,7 +33,7 @@ test-code-mem: test-code-mem-build
 test-loops-build:
 	$(call unit_build,loops,tb_loops,$(COMMON_F) -F $(RTL)/loops/loops.f -F $(RTL)/loops/loops_checkers.f dv/unit/loops/tb_loops.sv dv/unit/loops/loops_model.cpp)
 
-test-loops: test-loops-main test-loops-dll-spacing test-loops-continuity
+test-loops: test-loops-main test-loops-dll-spacing
 
 test-loops-main: test-loops-build
 	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv

@@ -387,6 +387,8 @@ module pll_variance_tb;
       d.carrier_freq = (closing > first_end) ? carrier_word : carrier_word_old;
       d.code_rate = (closing > first_end) ? code_word : code_word_old;
       d.loop.tcoh_samples = TCOH_SAMPLES_W'(TCOH_SAMPLES);
+      d.next_tcoh_samples = TCOH_SAMPLES_W'(TCOH_SAMPLES);
+      d.early_spacing = SPACING_W'(EARLY_SPACING);
       d.loop.tcoh_periods = TCOH_W'(TCOH_PERIODS);
       d.loop.pll_bw = BW_W'(PLL_BW);
       d.loop.fll_bw = '0;

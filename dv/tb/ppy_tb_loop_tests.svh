@@ -1,0 +1,126 @@
+// Top-level loop tests
+
+// Carrier phase across tcoh 1 -> 20 -> 100 code periods with the PLL bandwidth halved at the
+// second change, on a noise-free signal at 1 g (38 Hz/s on L5). A 1,023-chip code at the L5 chip
+// rate keeps a period at 0.1 ms, so the three intervals are 0.1, 2 and 10 ms and the test fits a
+// CI run; the bandwidths are three times the 10 and 5 Hz of the requirements' example so that the
+// loop moves within the run. Channel A takes both changes, channel B only the first and channel
+// C none, so B is the run without the second change and C the run without the first. Every
+// update of A in the window after a change must keep its phase error within the largest error of
+// the run without that change over the window and the same span before it.
+class ppy_tb_test_loop_continuity extends ppy_tb_test;
+  localparam int CodeLength = 1023;
+  localparam int PllFast = 240;
+  localparam int PllSlow = 120;
+  localparam int DllBw = 8;
+  localparam real RateHzS = 38.0;
+  localparam longint unsigned FirstChange = 40 * 1024;
+  localparam longint unsigned SecondChange = 200 * 1024;
+  localparam longint unsigned RunEnd = 720 * 1024;
+  localparam longint unsigned FirstWindow = 160 * 1024;
+  localparam longint unsigned SecondWindow = 500 * 1024;
+
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 10_240 * (RunEnd / 1024 + 200);
+  endfunction
+
+  task automatic change(int channel, int tcoh, int pll, string what);
+    bit [ 31:0] args[6];
+    bit [511:0] ack;
+    args = '{default: 0};
+    args[0] = 32'(channel);
+    args[1] = {3'd0, 5'd4, 3'd0, 5'd2, 16'd0};
+    args[5] = common_word5(tcoh, pll, 0, DllBw);
+    env.command(OP_RECFG, args, ACK_OK, ack, what);
+  endtask
+
+  // Phase errors in degrees and times of a channel's UPDATE records
+  function void phase_errors(int channel, output real errors[$], output longint unsigned times[$]);
+    errors.delete();
+    times.delete();
+    foreach (env.records[n])
+    if (record_type(env.records[n]) == REC_UPDATE && record_channel(env.records[n]) == channel) begin
+      bit [63:0] beat = record_beat(env.records[n], 3);
+      errors.push_back(360.0 * real'($signed(beat[31:0])) / 65536.0);
+      times.push_back(record_time(env.records[n]));
+    end
+  endfunction
+
+  function real largest(real errors[$], longint unsigned times[$], longint unsigned from,
+                        longint unsigned to, output int count);
+    real result = 0.0;
+    count = 0;
+    foreach (errors[n])
+    if (times[n] >= from && times[n] < to) begin
+      real magnitude = errors[n] < 0.0 ? -errors[n] : errors[n];
+      if (magnitude > result) result = magnitude;
+      count++;
+    end
+    return result;
+  endfunction
+
+  task automatic body();
+    bit code[];
+    ppy_tb_signal signal;
+    longint unsigned starts[3];
+    longint unsigned changes[2];
+    longint unsigned windows[2] = '{FirstWindow, SecondWindow};
+    int channels[3];
+    real errors[3][$];
+    longint unsigned times[3][$];
+    channels[0] = rng.below(env.num_channels);
+    channels[1] = (channels[0] + 1) % env.num_channels;
+    channels[2] = (channels[0] + 2) % env.num_channels;
+
+    setup_bands();
+    env.set_ctrl(0, 1);
+    env.fe.noise_sigma = 0.0;
+    random_code(code, CodeLength);
+    env.load_code(0, code);
+    signal = make_signal(code, MOD_BPSK, L5ChipRate, L5Carrier, 1.5e6, 1500.0, 50.0,
+                         env.fe.core_time + 3000);
+    signal.amplitude = 5.0;
+    signal.chips_at_zero += 0.125;
+    signal.doppler_rate_hz_s = RateHzS;
+    env.fe.signals.push_back(signal);
+
+    foreach (channels[k])
+      env.track(channels[k], DescL5, signal, 0, 2, 4, 1, PllFast, 0, DllBw, starts[k]);
+    if (starts[0] != starts[1] || starts[0] != starts[2])
+      $display("loop continuity: start blocks %0d %0d %0d", starts[0], starts[1], starts[2]);
+
+    // tcoh 1 -> 20 on A and B, then 20 -> 100 with the PLL halved on A
+    while (env.fe.core_time < 1024 * starts[0] + FirstChange) @(posedge env.fe_vif.clk);
+    changes[0] = env.fe.core_time;
+    change(channels[0], 20, PllFast, "RECFG A to tcoh 20");
+    change(channels[1], 20, PllFast, "RECFG B to tcoh 20");
+    while (env.fe.core_time < 1024 * starts[0] + SecondChange) @(posedge env.fe_vif.clk);
+    changes[1] = env.fe.core_time;
+    change(channels[0], 100, PllSlow, "RECFG A to tcoh 100 and half the PLL bandwidth");
+    while (env.fe.core_time < 1024 * starts[0] + RunEnd) @(posedge env.fe_vif.clk);
+    env.drain();
+
+    foreach (channels[k]) phase_errors(channels[k], errors[k], times[k]);
+    for (int c = 0; c < 2; c++) begin
+      int seen_count;
+      int reference_count;
+      int reference = c == 0 ? 2 : 1;
+      real seen = largest(errors[0], times[0], changes[c], changes[c] + windows[c], seen_count);
+      real envelope = largest(errors[reference], times[reference], changes[c] - windows[c],
+                              changes[c] + windows[c], reference_count);
+      $display("loop continuity: change %0d at sample %0d, largest phase error %.3f deg over %0d \
+updates, envelope without the change %.3f deg over %0d updates", c + 1, changes[c], seen,
+               seen_count, envelope, reference_count);
+      if (seen_count < 2 || reference_count < 4)
+        $error("loop continuity: change %0d has %0d updates after it and %0d in its reference",
+               c + 1, seen_count, reference_count);
+      else if (seen > envelope)
+        $error("loop continuity: change %0d moves the phase error to %.3f deg, %.3f deg without it",
+               c + 1, seen, envelope);
+    end
+  endtask
+endclass
