@@ -720,6 +720,8 @@ package ppy_model_pkg;
       longint unsigned fll_m[2], dll_m[2];
       int fll_e[2], dll_e[2];
       longint r_next, f_next, c_next, dw, code_sum;
+      longint r_scaled, r_mean;
+      logic signed [64:0] r_sum;
       int unsigned wc;
       longint wr;
 
@@ -805,7 +807,10 @@ package ppy_model_pkg;
 
       // filters
       r_next = ls.r + apply(e_p, gain_pm[2], gain_pe[2]) + apply(e_f, fll_m[1], fll_e[1]);
-      f_next = ls.f + apply(e_p, gain_pm[1], gain_pe[1]) + apply(e_f, fll_m[0], fll_e[0]) + r_next;
+      r_scaled = scale_state(r_next, am, ae);
+      r_sum = {r_next[63], r_next} + {r_scaled[63], r_scaled};
+      r_mean = r_sum[64:1];
+      f_next = ls.f + apply(e_p, gain_pm[1], gain_pe[1]) + apply(e_f, fll_m[0], fll_e[0]) + r_mean;
       wc = 32'((f_next + apply(e_p, gain_pm[0], gain_pe[0])) >>> 32);
       dw = longint'(signed'(32'(wc - ls.w_prev)));
       c_next = ls.c + apply(e_d, dll_m[1], dll_e[1]) + dw * longint'({32'd0, carrier_ratio});
@@ -814,7 +819,7 @@ package ppy_model_pkg;
       if (wr < 1) wr = 1;
       if (wr > 64'sh7FFF_FFFF) wr = 64'sh7FFF_FFFF;
 
-      ls.r = scale_state(r_next, am, ae);
+      ls.r = r_scaled;
       ls.f = f_next;
       ls.c = c_next;
       ls.w_prev = wc;

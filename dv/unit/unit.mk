@@ -33,7 +33,7 @@ test-code-mem: test-code-mem-build
 test-loops-build:
 	$(call unit_build,loops,tb_loops,$(COMMON_F) -F $(RTL)/loops/loops.f -F $(RTL)/loops/loops_checkers.f dv/unit/loops/tb_loops.sv dv/unit/loops/loops_model.cpp)
 
-test-loops: test-loops-main test-loops-dll-spacing
+test-loops: test-loops-main test-loops-dll-spacing test-loops-transient
 
 test-loops-main: test-loops-build
 	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv
@@ -46,6 +46,10 @@ test-loops-dll-spacing: test-loops-build
 # Carrier phase error across tcoh and bandwidth changes at 1 g
 test-loops-continuity: test-loops-build
 	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv +continuity
+
+# The same within the transient that the loop arithmetic allows at a tcoh change
+test-loops-transient: test-loops-build
+	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv +continuity_transient
 include dv/unit/correlator/correlator.mk
 include dv/unit/chan_mgr/chan_mgr.mk
 include dv/unit/loops/pll_variance.mk

@@ -235,12 +235,13 @@ class Loops:
         k2 = pf_mul(pf_mul(coefficient(self.g["S2"], j), ux), sigma)
 
         r = s64(self.r + gain_apply(e_p, g3) + gain_apply(e_f, h2))
-        f = s64(self.f + gain_apply(e_p, g2) + gain_apply(e_f, h1) + r)
+        rescaled = scale_state(r, a)
+        f = s64(self.f + gain_apply(e_p, g2) + gain_apply(e_f, h1) + ((r + rescaled) >> 1))
         wc = (s64(f + gain_apply(e_p, g1)) >> 32) & M32
         dw = s_wrap(wc - self.w_prev, 32)
         c = s64(self.c + gain_apply(e_d, k2) + dw * ratio)
         wr = min((1 << 31) - 1, max(1, s64(c + gain_apply(e_d, k1)) >> 32))
-        self.r, self.f, self.c, self.w_prev = scale_state(r, a), f, c, wc
+        self.r, self.f, self.c, self.w_prev = rescaled, f, c, wc
         self.h, self.h_valid, self.valid, self.task = p, True, True, task
 
         upd = header(REC_UPDATE, get(dump, 8, 8), get(dump, 16, 16), get(dump, 64, 48),

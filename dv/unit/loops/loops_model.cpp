@@ -266,6 +266,8 @@ void loops_model_reset() { states.clear(); }
 
 // Entry of the correction table and its step to the next row; returns 0 outside it
 int loops_model_entry(int row, int column, int *base, int *step) {
+    *base = 0;
+    *step = 0;
     if (!table_loaded || row < 0 || row >= ROWS || column < 0 || column >= 5) return 0;
     *base = int(table_entries[row][column]);
     *step = row + 1 < ROWS ? int(table_entries[row + 1][column] - table_entries[row][column]) : 0;
@@ -334,8 +336,12 @@ int loops_model_dump(int channel, int task, int flags, int carrier_freq, int cod
                                early_spacing, uint32_t(code_rate));
 
     // filter
-    s.rate = add(add(s.rate, term(pll, g.g3)), term(fll, g.h2));
-    s.freq = add(add(add(s.freq, term(pll, g.g2)), term(fll, g.h1)), s.rate);
+    // the rate is rescaled to the next interval, and F advances by the mean of both rates
+    const int64_t rate = add(add(s.rate, term(pll, g.g3)), term(fll, g.h2));
+    const int64_t rescaled = scale_state(rate, g.a);
+    const int64_t mean = int64_t((__int128(rate) + __int128(rescaled)) >> 1);
+    s.freq = add(add(add(s.freq, term(pll, g.g2)), term(fll, g.h1)), mean);
+    s.rate = rescaled;
     uint32_t wc = uint32_t(uint64_t(add(s.freq, term(pll, g.g1))) >> 32);
     int32_t dw = int32_t(wc - s.last_carrier);
     int64_t aid = int64_t(dw) * int64_t(uint32_t(ratio));
@@ -344,7 +350,6 @@ int loops_model_dump(int channel, int task, int flags, int carrier_freq, int cod
     if (wr < 1) wr = 1;
     if (wr > 0x7fffffff) wr = 0x7fffffff;
 
-    s.rate = scale_state(s.rate, g.a);
     s.last_carrier = wc;
     s.history_i = prompt[0];
     s.history_q = prompt[1];

@@ -613,12 +613,15 @@ linear model, %.2f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0
 
   // tcoh 1 -> 20 -> 100 ms with the PLL 10 -> 5 Hz at the second change, 1 g on L1. Every dump
   // within the window after a change must stay inside the envelope of the same run without
-  // that change over the same span.
-  task automatic test_phase_continuity();
+  // that change over the same span. With allowance set, the bound also takes the mean error of
+  // rate (T_new^2 - T_old^2) / 12 cycles that the first new interval starts with. The loop
+  // arithmetic gives that error as approximate, so the bound takes 5% over it.
+  task automatic test_phase_continuity(bit allowance);
     localparam real Rate = 51.0;
     localparam real Window = 1.0;
     real errors[$], starts[$], reference[$], reference_starts[$];
     real change[2] = '{3.0, 6.0};
+    real period[3] = '{0.001, 0.02, 0.1};
     int start_errors = board.errors;
     bit ok = 1;
     run_trajectory(20, 31, Rate, '{40920, 818400, 4092000}, '{80, 80, 40}, '{3000, 150, 50},
@@ -626,6 +629,7 @@ linear model, %.2f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0
     for (int c = 0; c < 2; c++) begin
       real seen;
       real envelope;
+      real bound;
       if (c == 0)
         run_trajectory(21, 32, Rate, '{40920}, '{80}, '{4000}, reference, reference_starts);
       else
@@ -633,11 +637,17 @@ linear model, %.2f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0
                        reference_starts);
       seen = largest(errors, starts, change[c], change[c] + Window);
       envelope = largest(reference, reference_starts, change[c] - Window, change[c] + Window);
+      bound = envelope;
+      if (allowance)
+        bound += 1.05 * 360.0 * Rate * (period[c+1] * period[c+1] - period[c] * period[c]) / 12.0;
       $display("phase continuity: change %0d at %.0f s, largest error %.3f deg in the next %.0f s, \
-envelope without the change %.3f deg", c + 1, change[c], seen, Window, envelope);
-      if (seen > envelope) ok = 0;
+envelope without the change %.3f deg, bound %.3f deg", c + 1, change[c], seen, Window, envelope,
+               bound);
+      if (seen > bound) ok = 0;
     end
-    verdict("carrier phase error within the envelope across tcoh 1, 20, 100 ms and PLL 10, 5 Hz",
+    verdict(allowance ?
+                "carrier phase error within the envelope and the specified transient across tcoh 1, 20, 100 ms" :
+                "carrier phase error within the envelope across tcoh 1, 20, 100 ms and PLL 10, 5 Hz",
             ok && board.errors == start_errors);
   endtask
 
@@ -684,8 +694,11 @@ envelope without the change %.3f deg", c + 1, change[c], seen, Window, envelope)
     @(posedge core_clk);
 
     // The half-chip DLL and the phase continuity run alone, each as its own suite entry
-    if ($test$plusargs("continuity")) begin
-      test_phase_continuity();
+    // plusargs match by prefix, so the longer name is tested first
+    if ($test$plusargs("continuity_transient")) begin
+      test_phase_continuity(1'b1);
+    end else if ($test$plusargs("continuity")) begin
+      test_phase_continuity(1'b0);
     end else if ($test$plusargs("dll_spacing")) begin
       test_bandwidth(1'b1, 80, 40920, 0.01, 3000, 1);
       test_bandwidth(1'b1, 80, 818400, 0.2, 600, 1);
