@@ -1905,8 +1905,8 @@ the gains of the reference model. The FLL treats every step of the prompt
 phase as a frequency error, so with the assist on the noise bandwidth to
 phase noise is far above the PLL's own.
 
-The phase continuity figures are from ``make test-loops-continuity``. That
-run takes a noise-free carrier at 51 Hz/s through tcoh 1, 20 and 100 ms,
+The phase continuity figures are from ``make test-loops-continuity`` and
+``make test-loops-transient``. The run takes a noise-free carrier at 51 Hz/s through tcoh 1, 20 and 100 ms,
 with the PLL at 10 Hz and then 5 Hz at the last change, on interval
 boundaries. Each change is compared with the same run without it, over 1 s
 after the change and 1 s either side of it in the reference run.
@@ -1937,7 +1937,10 @@ after the change and 1 s either side of it in the reference run.
      - 8,994 Hz and 41.82 Hz, against 8,983 Hz and 41.82 Hz (10.0 Hz without the FLL)
    * - Largest carrier phase error after tcoh 1 to 20 ms and 20 to 100 ms with PLL 10 to 5 Hz, at 51 Hz/s
      - within that of the run without the change
-     - 7.38 deg against 1.64 deg, and 111.4 deg against 0.33 deg, a known issue
+     - 0.63 deg against 1.64 deg, and 14.78 deg against 0.08 deg, a known issue
+   * - The same, against the run without the change plus the transient of Interval changes
+     - within 1.05 times the transient above the run without the change
+     - 0.63 deg against 2.29 deg, and 14.78 deg against 15.50 deg
 
 The variance run closes the loop for 20,250 updates, of which the first 250
 are dropped, at each of eight points: 25 and 30 dB-Hz, a Doppler rate of 0 or -1 Hz/s, and the code either

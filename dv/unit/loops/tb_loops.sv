@@ -269,6 +269,7 @@ module tb_loops;
     d.loop.tcoh_samples = TCOH_SAMPLES_W'(samples);
     d.next_tcoh_samples = TCOH_SAMPLES_W'(samples);
     if ($urandom_range(3) == 0) d.next_tcoh_samples = TCOH_SAMPLES_W'($urandom_range(4092000, 1));
+    if ($urandom_range(15) == 0) d.next_tcoh_samples = '0;
     d.early_spacing = SPACING_W'($urandom_range(MAX_SPACING));
     d.loop.tcoh_periods = 8'($urandom_range(255, 1));
     d.loop.pll_bw = 8'($urandom_range(255, 0));
