@@ -1942,11 +1942,22 @@ after the change and 1 s either side of it in the reference run.
      - within 1.05 times the transient above the run without the change
      - 0.63 deg against 2.29 deg, and 14.78 deg against 15.50 deg
 
-The variance run closes the loop for 20,250 updates, of which the first 250
-are dropped, at each of eight points: 25 and 30 dB-Hz, a Doppler rate of 0 or -1 Hz/s, and the code either
-tracked by a 2 Hz DLL or held aligned. The ratios of measured variance to the
-formula are below. The point at 25 dB-Hz with no Doppler rate and the DLL
-closed misses the target. It is a known issue.
+The variance run closes the loop at each of eight points: 25 and 30 dB-Hz, a
+Doppler rate of 0 or -1 Hz/s, and the code either tracked by a 2 Hz DLL with
+early and late one chip apart or held aligned. Each point runs 30 segments of
+2,250 updates, and the first 250 updates of every segment are dropped. A
+segment is a new task with its own noise, Doppler and carrier phase, so the
+segments are independent and their variances serve as batch means. The ratio
+of a point is the mean of its segment ratios, with a 95% interval from their
+spread (Student's t), and a point meets the target only when its whole
+interval lies within 15% of the formula. The run takes about 5.5 CPU-minutes.
+
+The two points at 25 dB-Hz with the DLL closed miss the target, and they are
+a known issue. The DLL leaves 0.059 chip rms of code error, which takes
+0.41 dB off the prompt and raises the phase-error variance by about 10%.
+With that loss taken out they come to 1.08 and 1.06, next to the held-code
+points. The two points agree within their intervals, so the Doppler rate
+plays no part.
 
 .. list-table::
    :header-rows: 1
@@ -1957,17 +1968,17 @@ closed misses the target. It is a known issue.
      - code held
    * - 25 dB-Hz
      - 0
-     - 1.217
-     - 1.079
+     - 1.190 (1.157 to 1.224)
+     - 1.025 (1.006 to 1.044)
    * - 25 dB-Hz
      - -1 Hz/s
-     - 1.130
-     - 1.038
+     - 1.160 (1.139 to 1.182)
+     - 1.052 (1.028 to 1.076)
    * - 30 dB-Hz
      - 0
-     - 1.059
-     - 0.989
+     - 1.085 (1.067 to 1.103)
+     - 1.008 (0.982 to 1.034)
    * - 30 dB-Hz
      - -1 Hz/s
-     - 1.085
-     - 1.000
+     - 1.077 (1.057 to 1.096)
+     - 1.017 (0.994 to 1.040)
