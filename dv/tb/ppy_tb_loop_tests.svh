@@ -38,27 +38,21 @@ class ppy_tb_test_loop_continuity extends ppy_tb_test;
     env.command(OP_RECFG, args, ACK_OK, ack, what);
   endtask
 
-  // Phase errors in degrees and times of a channel's UPDATE records
-  function void phase_errors(int channel, output real errors[$], output longint unsigned times[$]);
-    errors.delete();
-    times.delete();
-    foreach (env.records[n])
-    if (record_type(env.records[n]) == REC_UPDATE && record_channel(env.records[n]) == channel) begin
-      bit [63:0] beat = record_beat(env.records[n], 3);
-      errors.push_back(360.0 * real'($signed(beat[31:0])) / 65536.0);
-      times.push_back(record_time(env.records[n]));
-    end
-  endfunction
-
-  function real largest(real errors[$], longint unsigned times[$], longint unsigned from,
-                        longint unsigned to, output int count);
+  // Largest phase error in degrees of a channel's UPDATE records in [from, to)
+  function real largest(int channel, longint unsigned from, longint unsigned to, output int count);
     real result = 0.0;
     count = 0;
-    foreach (errors[n])
-    if (times[n] >= from && times[n] < to) begin
-      real magnitude = errors[n] < 0.0 ? -errors[n] : errors[n];
-      if (magnitude > result) result = magnitude;
-      count++;
+    foreach (env.records[n]) begin
+      bit [511:0] record = env.records[n];
+      longint unsigned t = record_time(record);
+      if (record_type(record) == REC_UPDATE && record_channel(record) == channel && t >= from &&
+          t < to) begin
+        bit [63:0] beat = record_beat(record, 3);
+        real degrees = 360.0 * real'($signed(beat[31:0])) / 65536.0;
+        if (degrees < 0.0) degrees = -degrees;
+        if (degrees > result) result = degrees;
+        count++;
+      end
     end
     return result;
   endfunction
@@ -70,8 +64,6 @@ class ppy_tb_test_loop_continuity extends ppy_tb_test;
     longint unsigned changes[2];
     longint unsigned windows[2] = '{FirstWindow, SecondWindow};
     int channels[3];
-    real errors[3][$];
-    longint unsigned times[3][$];
     channels[0] = rng.below(env.num_channels);
     channels[1] = (channels[0] + 1) % env.num_channels;
     channels[2] = (channels[0] + 2) % env.num_channels;
@@ -104,17 +96,18 @@ class ppy_tb_test_loop_continuity extends ppy_tb_test;
     while (env.fe.core_time < 1024 * starts[0] + RunEnd) @(posedge env.fe_vif.clk);
     env.drain();
 
-    foreach (channels[k]) phase_errors(channels[k], errors[k], times[k]);
     for (int c = 0; c < 2; c++) begin
       int seen_count;
       int reference_count;
-      int reference = c == 0 ? 2 : 1;
-      real seen = largest(errors[0], times[0], changes[c], changes[c] + windows[c], seen_count);
-      real envelope = largest(errors[reference], times[reference], changes[c] - windows[c],
-                              changes[c] + windows[c], reference_count);
+      int reference = c == 0 ? channels[2] : channels[1];
+      real seen = largest(channels[0], changes[c], changes[c] + windows[c], seen_count);
+      real envelope = largest(reference, changes[c] - windows[c], changes[c] + windows[c],
+                              reference_count);
+      int before_count;
+      real before = largest(channels[0], changes[c] - windows[c], changes[c], before_count);
       $display("loop continuity: change %0d at sample %0d, largest phase error %.3f deg over %0d \
-updates, envelope without the change %.3f deg over %0d updates", c + 1, changes[c], seen,
-               seen_count, envelope, reference_count);
+updates (%.3f deg before), envelope without the change %.3f deg over %0d updates", c + 1,
+               changes[c], seen, seen_count, before, envelope, reference_count);
       if (seen_count < 2 || reference_count < 4)
         $error("loop continuity: change %0d has %0d updates after it and %0d in its reference",
                c + 1, seen_count, reference_count);
