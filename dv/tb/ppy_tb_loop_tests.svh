@@ -103,11 +103,11 @@ class ppy_tb_test_loop_continuity extends ppy_tb_test;
       real seen = largest(channels[0], changes[c], changes[c] + windows[c], seen_count);
       real envelope = largest(reference, changes[c] - windows[c], changes[c] + windows[c],
                               reference_count);
-      int before_count;
-      real before = largest(channels[0], changes[c] - windows[c], changes[c], before_count);
+      int earlier_count;
+      real earlier = largest(channels[0], changes[c] - windows[c], changes[c], earlier_count);
       $display("loop continuity: change %0d at sample %0d, largest phase error %.3f deg over %0d \
 updates (%.3f deg before), envelope without the change %.3f deg over %0d updates", c + 1,
-               changes[c], seen, seen_count, before, envelope, reference_count);
+               changes[c], seen, seen_count, earlier, envelope, reference_count);
       if (seen_count < 2 || reference_count < 4)
         $error("loop continuity: change %0d has %0d updates after it and %0d in its reference",
                c + 1, seen_count, reference_count);
