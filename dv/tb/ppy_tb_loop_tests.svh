@@ -39,12 +39,12 @@ class ppy_tb_test_loop_continuity extends ppy_tb_test;
   endtask
 
   // Largest phase error in degrees of a channel's UPDATE records in [from, to)
-  function real largest(int channel, longint unsigned from, longint unsigned to, output int count);
+  function real largest(int channel, longint from, longint to, output int count);
     real result = 0.0;
     count = 0;
     foreach (env.records[n]) begin
       bit [511:0] record = env.records[n];
-      longint unsigned t = record_time(record);
+      longint t = longint'(record_time(record));
       if (record_type(record) == REC_UPDATE && record_channel(record) == channel && t >= from &&
           t < to) begin
         bit [63:0] beat = record_beat(record, 3);
@@ -100,11 +100,14 @@ class ppy_tb_test_loop_continuity extends ppy_tb_test;
       int seen_count;
       int reference_count;
       int reference = c == 0 ? channels[2] : channels[1];
-      real seen = largest(channels[0], changes[c], changes[c] + windows[c], seen_count);
-      real envelope = largest(reference, changes[c] - windows[c], changes[c] + windows[c],
-                              reference_count);
+      // signed times, as a window may reach back before the first sample
+      real seen = largest(channels[0], longint'(changes[c]), longint'(changes[c] + windows[c]),
+                          seen_count);
+      real envelope = largest(reference, longint'(changes[c]) - longint'(windows[c]),
+                              longint'(changes[c] + windows[c]), reference_count);
       int earlier_count;
-      real earlier = largest(channels[0], changes[c] - windows[c], changes[c], earlier_count);
+      real earlier = largest(channels[0], longint'(changes[c]) - longint'(windows[c]),
+                             longint'(changes[c]), earlier_count);
       $display("loop continuity: change %0d at sample %0d, largest phase error %.3f deg over %0d \
 updates (%.3f deg before), envelope without the change %.3f deg over %0d updates", c + 1,
                changes[c], seen, seen_count, earlier, envelope, reference_count);
