@@ -1993,6 +1993,22 @@ NCO words stays small against the response. The Bn·T = 0.01 point uses
 carrier word figures below are from ``make test-loops``, and the variance
 figures from ``make pll-variance``.
 
+The DLL is measured at 0.25 chip per sample with early spacings of 2 and 1
+samples, so early and late are one chip and half a chip apart. Its early and
+late sums follow the straight flanks of the correlation triangle, so the
+discriminator stays linear over the impulse. With the FLL on, the impulse
+reaches the FLL through the change of the prompt phase, and the expected
+figure is that of the same impulse through the filter in real arithmetic with
+the gains of the reference model. The FLL treats every step of the prompt
+phase as a frequency error, so with the assist on the noise bandwidth to
+phase noise is far above the PLL's own.
+
+The phase continuity figures are from ``make test-loops-continuity`` and
+``make test-loops-transient``. The run takes a noise-free carrier at 51 Hz/s through tcoh 1, 20 and 100 ms,
+with the PLL at 10 Hz and then 5 Hz at the last change, on interval
+boundaries. Each change is compared with the same run without it, over 1 s
+after the change and 1 s either side of it in the reference run.
+
 .. list-table::
    :header-rows: 1
 
@@ -2010,13 +2026,36 @@ figures from ``make pll-variance``.
      - 18 LSB
    * - PLL phase-error variance, wiped pilot, T = 20 ms, 10 Hz, 25 and 30 dB-Hz
      - within 15% of (Bn / (C/N0)) · (1 + 1 / (2 · T · C/N0))
-     - 7 of 8 points within the target, see below
+     - 6 of 8 points within the target, see below
+   * - DLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5, early and late half a chip apart
+     - within 3% of Bn
+     - 0.982, 1.000, 0.999 of Bn
+   * - PLL 10 Hz with FLL 5 Hz, noise bandwidth at T = 1 ms and 20 ms
+     - within 3% of the same loop in real arithmetic
+     - 8,994 Hz and 41.82 Hz, against 8,983 Hz and 41.82 Hz (10.0 Hz without the FLL)
+   * - Largest carrier phase error after tcoh 1 to 20 ms and 20 to 100 ms with PLL 10 to 5 Hz, at 51 Hz/s
+     - within that of the run without the change
+     - 0.63 deg against 1.64 deg, and 14.78 deg against 0.08 deg, a known issue
+   * - The same, against the run without the change plus the transient of Interval changes
+     - within 1.05 times the transient above the run without the change
+     - 0.63 deg against 2.29 deg, and 14.78 deg against 15.50 deg
 
-The variance run closes the loop for 20,250 updates, of which the first 250
-are dropped, at each of eight points: 25 and 30 dB-Hz, a Doppler rate of 0 or -1 Hz/s, and the code either
-tracked by a 2 Hz DLL or held aligned. The ratios of measured variance to the
-formula are below. The point at 25 dB-Hz with no Doppler rate and the DLL
-closed misses the target. It is a known issue.
+The variance run closes the loop at each of eight points: 25 and 30 dB-Hz, a
+Doppler rate of 0 or -1 Hz/s, and the code either tracked by a 2 Hz DLL with
+early and late one chip apart or held aligned. Each point runs 30 segments of
+2,250 updates, and the first 250 updates of every segment are dropped. A
+segment is a new task with its own noise, Doppler and carrier phase, so the
+segments are independent and their variances serve as batch means. The ratio
+of a point is the mean of its segment ratios, with a 95% interval from their
+spread (Student's t), and a point meets the target only when its whole
+interval lies within 15% of the formula. The run takes about 5.5 CPU-minutes.
+
+The two points at 25 dB-Hz with the DLL closed miss the target, and they are
+a known issue. The DLL leaves 0.059 chip rms of code error, which takes
+0.41 dB off the prompt and raises the phase-error variance by about 10%.
+With that loss taken out they come to 1.08 and 1.06, next to the held-code
+points. The two points agree within their intervals, so the Doppler rate
+plays no part.
 
 .. list-table::
    :header-rows: 1
@@ -2027,17 +2066,17 @@ closed misses the target. It is a known issue.
      - code held
    * - 25 dB-Hz
      - 0
-     - 1.217
-     - 1.079
+     - 1.190 (1.157 to 1.224)
+     - 1.025 (1.006 to 1.044)
    * - 25 dB-Hz
      - -1 Hz/s
-     - 1.130
-     - 1.038
+     - 1.160 (1.139 to 1.182)
+     - 1.052 (1.028 to 1.076)
    * - 30 dB-Hz
      - 0
-     - 1.059
-     - 0.989
+     - 1.085 (1.067 to 1.103)
+     - 1.008 (0.982 to 1.034)
    * - 30 dB-Hz
      - -1 Hz/s
-     - 1.085
-     - 1.000
+     - 1.077 (1.057 to 1.096)
+     - 1.017 (0.994 to 1.040)

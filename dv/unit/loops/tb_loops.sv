@@ -7,11 +7,11 @@ module tb_loops;
 
   import "DPI-C" function void loops_model_init(input string table_path);
   import "DPI-C" function void loops_model_reset();
-  import "DPI-C" function int loops_model_coeff(
+  import "DPI-C" function int loops_model_entry(
     input  int row,
-    input  int coeff,
-    output int mantissa,
-    output int exponent
+    input  int column,
+    output int base,
+    output int step
   );
   import "DPI-C" function int loops_model_dump(
     input  int channel,
@@ -24,6 +24,8 @@ module tb_loops;
     input  int fll_bw,
     input  int dll_bw,
     input  int samples,
+    input  int next_samples,
+    input  int early_spacing,
     input  int e_i,
     input  int e_q,
     input  int p_i,
@@ -35,6 +37,17 @@ module tb_loops;
     output int pll_error,
     output int fll_error,
     output int dll_error
+  );
+  import "DPI-C" function void loops_model_gains(
+    input  int  pll_bw,
+    input  int  fll_bw,
+    input  int  dll_bw,
+    input  int  samples,
+    input  int  early_spacing,
+    input  int  code_rate,
+    output real pll_gains[3],
+    output real fll_gains[2],
+    output real dll_gains[2]
   );
 
   logic core_clk = 1'b0;
@@ -71,16 +84,18 @@ module tb_loops;
 
   // Second table instance for the readback test
   logic                                                       table_enable = 1'b0;
-  logic               [       ppy_loops_pkg::TABLE_ROW_W-1:0] table_row = '0;
+  logic               [     ppy_loops_pkg::TABLE_INDEX_W-1:0] table_row = '0;
   logic               [$clog2(ppy_loops_pkg::NUM_COEFFS)-1:0] table_coeff = '0;
-  ppy_loops_pkg::pf_t                                         table_value;
+  logic               [     ppy_loops_pkg::TABLE_VALUE_W-1:0] table_base;
+  logic signed        [     ppy_loops_pkg::TABLE_VALUE_W-1:0] table_step;
 
   ppy_loop_gain_table u_table (
       .clk   (core_clk),
       .enable(table_enable),
       .row   (table_row),
       .coeff (table_coeff),
-      .value (table_value)
+      .base  (table_base),
+      .step  (table_step)
   );
 
   // Scoreboard
@@ -183,6 +198,8 @@ module tb_loops;
         int'(d.loop.fll_bw),
         int'(d.loop.dll_bw),
         int'(d.loop.tcoh_samples),
+        int'(d.next_tcoh_samples),
+        int'(d.early_spacing),
         d.sums[TAP_E].i,
         d.sums[TAP_E].q,
         d.sums[TAP_P].i,
@@ -195,7 +212,10 @@ module tb_loops;
         fll,
         dll
     );
-    if (produced != 0) begin
+    if (produced == 0) begin
+      board.errors++;
+      $display("ERROR the reference made no update for a dump");
+    end else begin
       nco_update_t  update;
       block_index_t block = d.epoch_time[TIME_W-1:10];
       update = '{code, carrier, block, d.task_id, d.channel};
@@ -247,10 +267,16 @@ module tb_loops;
     d.carrier_freq = $urandom();
     d.code_rate = $urandom_range(32'h7fff_ffff, 1);
     d.loop.tcoh_samples = TCOH_SAMPLES_W'(samples);
+    d.next_tcoh_samples = TCOH_SAMPLES_W'(samples);
+    if ($urandom_range(3) == 0) d.next_tcoh_samples = TCOH_SAMPLES_W'($urandom_range(4092000, 1));
+    if ($urandom_range(15) == 0) d.next_tcoh_samples = '0;
+    d.early_spacing = SPACING_W'($urandom_range(MAX_SPACING));
     d.loop.tcoh_periods = 8'($urandom_range(255, 1));
     d.loop.pll_bw = 8'($urandom_range(255, 0));
     d.loop.fll_bw = 8'($urandom_range(3, 0) == 0 ? 0 : $urandom_range(255, 0));
     d.loop.dll_bw = 8'($urandom_range(255, 0));
+    // Both intervals keep Bn*T within 0.5
+    if (d.next_tcoh_samples > samples) samples = int'(d.next_tcoh_samples);
     while (longint'(d.loop.pll_bw) * samples > 163680000) d.loop.pll_bw = d.loop.pll_bw >> 1;
     while (longint'(d.loop.fll_bw) * samples > 163680000) d.loop.fll_bw = d.loop.fll_bw >> 1;
     while (longint'(d.loop.dll_bw) * samples > 163680000) d.loop.dll_bw = d.loop.dll_bw >> 1;
@@ -347,38 +373,36 @@ module tb_loops;
     verdict("core reset in mid-traffic", board.errors == start_errors && board.empty());
   endtask
 
-  // Every row and coefficient select of the banked table against the CSV,
-  // with zero outside the table
+  // Every row and coefficient select of the table against the CSV, each entry with its step to
+  // the next row, and zero outside the table
   task automatic test_table_readback();
     int errors = 0;
-    int rows = 1 << ppy_loops_pkg::TABLE_ROW_W;
+    int rows = 1 << ppy_loops_pkg::TABLE_INDEX_W;
     int coeffs = 1 << $bits(table_coeff);
     for (int row = 0; row < rows; row++) begin
       for (int coeff = 0; coeff < coeffs; coeff++) begin
-        int mantissa = 0;
-        int exponent = 0;
-        ppy_loops_pkg::pf_t want = '0;
-        if (loops_model_coeff(row, coeff, mantissa, exponent) != 0) begin
-          want.mantissa = ppy_loops_pkg::MANT_W'(mantissa);
-          want.exponent = ppy_loops_pkg::EXP_W'(exponent);
-        end
+        int base = 0;
+        int step = 0;
+        void'(loops_model_entry(row, coeff, base, step));
         table_enable <= 1'b1;
-        table_row    <= ppy_loops_pkg::TABLE_ROW_W'(row);
+        table_row    <= ppy_loops_pkg::TABLE_INDEX_W'(row);
         table_coeff  <= $bits(table_coeff)'(coeff);
         @(posedge core_clk);
         table_enable <= 1'b0;
         // the value must hold while enable is low
         @(posedge core_clk);
         #0;
-        if (table_value !== want) begin
+        if (int'(table_base) !== base || int'(table_step) !== step) begin
           errors++;
           if (errors < 10)
             $display(
-                "ERROR table row %0d coefficient %0d: got %h, want %h",
+                "ERROR table row %0d coefficient %0d: got %0d step %0d, want %0d step %0d",
                 row,
                 coeff,
-                table_value,
-                want
+                table_base,
+                table_step,
+                base,
+                step
             );
         end
       end
@@ -386,14 +410,17 @@ module tb_loops;
     verdict($sformatf("gain table readback (%0d rows, %0d selects)", rows, coeffs), errors == 0);
   endtask
 
-  // Closed-loop impulse response; returns the measured Bn*T
-  task automatic measure_bandwidth(bit code_loop, int bw, int samples, int updates,
-                                   output real measured);
+  // Closed-loop impulse response; returns the measured Bn*T. The early and late sums follow the
+  // correlation triangle's straight flanks, 1 - spacing +- error, for an early tap spacing in
+  // chips, so the discriminator stays linear over the whole impulse.
+  task automatic measure_bandwidth(bit code_loop, int bw, int fll_bw, int samples,
+                                   int early_spacing, int updates, output real measured);
     real delta = 0.4;
     real offset = 0.0;  // NCO phase minus true phase at the interval start
     real sum_squares = 0.0;
     real amplitude = 1048576.0;
-    int  seed_word = code_loop ? 32'h0400_0000 : 32'h0123_4567;
+    real spacing_chips = real'(early_spacing) * 0.25;
+    int  seed_word = code_loop ? 32'h4000_0000 : 32'h0123_4567;
     int  word = seed_word;
     update_ready_percent = 100;
     record_ready_percent = 100;
@@ -403,6 +430,8 @@ module tb_loops;
       real   error = ((k == 0) ? delta : 0.0) - mean;
       sum_squares += (mean / delta) ** 2;
       d.loop.tcoh_samples = TCOH_SAMPLES_W'(samples);
+      d.next_tcoh_samples = TCOH_SAMPLES_W'(samples);
+      d.early_spacing = SPACING_W'(early_spacing);
       d.loop.tcoh_periods = 8'd20;
       d.flags[FLAG_WIPED] = 1'b1;
       d.flags[FLAG_FIRST_OF_TASK] = (k == 0);
@@ -416,12 +445,13 @@ module tb_loops;
         d.carrier_freq = 32'h0123_4567;
         d.code_rate = (k == 0) ? seed_word : last_code_word;
         d.sums[TAP_P] = '{0, 32'(int'(amplitude))};
-        d.sums[TAP_E] = '{0, 32'(int'(amplitude * (0.5 + error)))};
-        d.sums[TAP_L] = '{0, 32'(int'(amplitude * (0.5 - error)))};
+        d.sums[TAP_E] = '{0, 32'(int'(amplitude * (1.0 - spacing_chips + error)))};
+        d.sums[TAP_L] = '{0, 32'(int'(amplitude * (1.0 - spacing_chips - error)))};
       end else begin
         d.loop.pll_bw = 8'(bw);
+        d.loop.fll_bw = 8'(fll_bw);
         d.carrier_freq = (k == 0) ? seed_word : last_carrier_word;
-        d.code_rate = 32'h0400_0000;
+        d.code_rate = 32'h4000_0000;
         d.sums[TAP_P] = '{
             32'(int'(amplitude * $sin(TWO_PI * error))),
             32'(int'(amplitude * $cos(TWO_PI * error)))
@@ -437,14 +467,189 @@ module tb_loops;
     measured = 0.5 * sum_squares;
   endtask
 
-  task automatic test_bandwidth(bit code_loop, int bw, int samples, real target, int updates);
+  // The same impulse through the carrier loop in real arithmetic, with the gains of the reference
+  // and ideal discriminators (the FLL sees the change of the mean phase error)
+  function automatic real linear_carrier_bandwidth(int pll_bw, int fll_bw, int samples,
+                                                   int updates);
+    real delta = 0.4;
+    real pll_gains[3];
+    real fll_gains[2];
+    real dll_gains[2];
+    real offset = 0.0;
+    real frequency = 0.0;
+    real rate = 0.0;
+    real word = 0.0;
+    real previous = 0.0;
+    real sum_squares = 0.0;
+    loops_model_gains(pll_bw, fll_bw, 0, samples, 2, 32'h4000_0000, pll_gains, fll_gains,
+                      dll_gains);
+    for (int k = 0; k < updates; k++) begin
+      real mean = offset + word * samples / 2.0;
+      real error = ((k == 0) ? delta : 0.0) - mean;
+      real change = (k == 0) ? 0.0 : error - previous;
+      sum_squares += (mean / delta) ** 2;
+      previous = error;
+      rate += pll_gains[2] * error + fll_gains[1] * change;
+      frequency += pll_gains[1] * error + fll_gains[0] * change + rate;
+      offset += word * samples;
+      word = frequency + pll_gains[0] * error;
+    end
+    return 0.5 * sum_squares;
+  endfunction
+
+  task automatic test_bandwidth(bit code_loop, int bw, int samples, real target, int updates,
+                                int early_spacing = 2);
+    real   measured;
+    int    start_errors = board.errors;
+    string name;
+    measure_bandwidth(code_loop, bw, 0, samples, early_spacing, updates, measured);
+    name = code_loop ? $sformatf(
+        "DLL noise bandwidth at Bn*T %.2f, early-late spacing %.1f chip",
+        target,
+        0.5 * early_spacing
+    ) : $sformatf(
+        "PLL noise bandwidth at Bn*T %.2f", target
+    );
+    $display("%s: measured Bn*T %.4f, ratio %.4f", name, measured, measured / target);
+    verdict(name, board.errors == start_errors && measured > 0.97 * target &&
+            measured < 1.03 * target);
+  endtask
+
+  // PLL with the FLL assist on, against the same loop in real arithmetic
+  task automatic test_fll_assisted(int pll_bw, int fll_bw, int samples, int updates);
     real measured;
+    real expected = linear_carrier_bandwidth(pll_bw, fll_bw, samples, updates);
+    real alone = linear_carrier_bandwidth(pll_bw, 0, samples, updates);
+    real period = real'(samples) / 40.92e6;
     int  start_errors = board.errors;
-    measure_bandwidth(code_loop, bw, samples, updates, measured);
-    $display("%s Bn*T target %.4f measured %.4f (ratio %.4f)", code_loop ? "DLL" : "PLL", target,
-             measured, measured / target);
-    verdict($sformatf("%s noise bandwidth at Bn*T %.2f", code_loop ? "DLL" : "PLL", target),
-            board.errors == start_errors && measured > 0.97 * target && measured < 1.03 * target);
+    measure_bandwidth(1'b0, pll_bw, fll_bw, samples, 2, updates, measured);
+    $display(
+        "PLL %.1f Hz with FLL %.1f Hz at T = %.0f ms: noise bandwidth %.2f Hz measured, %.2f Hz \
+linear model, %.2f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0, period * 1.0e3,
+        measured / period, expected / period, alone / period);
+    verdict($sformatf("FLL-assisted PLL noise bandwidth, %.0f and %.0f Hz at %.0f ms",
+                      real'(pll_bw) / 8.0, real'(fll_bw) / 8.0, period * 1.0e3),
+            board.errors == start_errors && measured > 0.97 * expected &&
+            measured < 1.03 * expected);
+  endtask
+
+  // Noise-free carrier at a constant Doppler rate through a schedule of (N, bw, count) settings,
+  // closed with an ideal NCO that applies each update from the start of the next interval. The
+  // mean phase error of every interval is returned in cycles, with its start time.
+  task automatic run_trajectory(int channel, int task_id, real rate_hz_s, int samples[$],
+                                int bw[$], int counts[$], output real errors[$],
+                                output real starts[$]);
+    real doppler_hz = 1000.0;
+    real offset = 0.0;  // NCO minus true phase at the interval start
+    real time_s = 0.0;
+    int  word = int'(doppler_hz / 40.92e6 * 4294967296.0);
+    int  k = 0;
+    errors.delete();
+    starts.delete();
+    update_ready_percent = 100;
+    record_ready_percent = 100;
+    foreach (samples[phase]) begin
+      for (int n = 0; n < counts[phase]; n++) begin
+        dump_t d = '0;
+        real   period = real'(samples[phase]) / 40.92e6;
+        real   re = 0.0;
+        real   im = 0.0;
+        real   error;
+        bit    last = (n == counts[phase] - 1) && (phase + 1 < samples.size());
+
+        // mean phasor of true minus NCO phase over the interval, at 64 points
+        for (int p = 0; p < 64; p++) begin
+          real t = (real'(p) + 0.5) / 64.0 * period;
+          real true_phase = doppler_hz * t + rate_hz_s * (time_s * t + 0.5 * t * t);
+          real nco_phase = offset + real'(word) / 4294967296.0 * 40.92e6 * t;
+          re += $cos(TWO_PI * (true_phase - nco_phase));
+          im += $sin(TWO_PI * (true_phase - nco_phase));
+        end
+        error = $atan2(im, re) / TWO_PI;
+        errors.push_back(error);
+        starts.push_back(time_s);
+
+        d.loop.tcoh_samples = TCOH_SAMPLES_W'(samples[phase]);
+        d.next_tcoh_samples = TCOH_SAMPLES_W'(last ? samples[phase+1] : samples[phase]);
+        d.early_spacing = SPACING_W'(2);
+        d.loop.tcoh_periods = 8'd1;
+        d.loop.pll_bw = 8'(bw[phase]);
+        d.flags[FLAG_WIPED] = 1'b1;
+        d.flags[FLAG_FIRST_OF_TASK] = (k == 0);
+        d.flags[FLAG_FIRST_OF_GEN] = (n == 0);
+        d.channel = CHAN_W'(channel);
+        d.task_id = 8'(task_id);
+        d.epoch_time = 48'(longint'((time_s + period) * 40.92e6));
+        d.carrier_ratio = 32'h002a_8000;
+        d.carrier_freq = word;
+        d.code_rate = 32'h4000_0000;
+        d.sums[TAP_P] = '{32'(int'(1.0e6 * $sin(TWO_PI * error))),
+                          32'(int'(1.0e6 * $cos(TWO_PI * error)))};
+        d.sums[TAP_E] = '{0, 32'd500000};
+        d.sums[TAP_L] = '{0, 32'd500000};
+        send(d);
+        drain(5000);
+
+        // true phase and NCO phase advance over the interval
+        offset += real'(word) / 4294967296.0 * real'(samples[phase]) -
+            (doppler_hz * period + rate_hz_s * (time_s * period + 0.5 * period * period));
+        offset -= $floor(offset + 0.5);
+        time_s += period;
+        word = last_carrier_word;
+        k++;
+      end
+    end
+  endtask
+
+  // Largest phase error of the dumps that start in [from, to), in degrees
+  function automatic real largest(real errors[$], real starts[$], real from, real to);
+    real result = 0.0;
+    foreach (errors[n])
+    if (starts[n] >= from - 1.0e-9 && starts[n] < to - 1.0e-9) begin
+      real magnitude = 360.0 * ((errors[n] < 0.0) ? -errors[n] : errors[n]);
+      if (magnitude > result) result = magnitude;
+    end
+    return result;
+  endfunction
+
+  // tcoh 1 -> 20 -> 100 ms with the PLL 10 -> 5 Hz at the second change, 1 g on L1. Every dump
+  // within the window after a change must stay inside the envelope of the same run without
+  // that change over the same span. With allowance set, the bound also takes the mean error of
+  // rate (T_new^2 - T_old^2) / 12 cycles that the first new interval starts with. The loop
+  // arithmetic gives that error as approximate, so the bound takes 5% over it.
+  task automatic test_phase_continuity(bit allowance);
+    localparam real Rate = 51.0;
+    localparam real Window = 1.0;
+    real errors[$], starts[$], reference[$], reference_starts[$];
+    real change[2] = '{3.0, 6.0};
+    real period[3] = '{0.001, 0.02, 0.1};
+    int start_errors = board.errors;
+    bit ok = 1;
+    run_trajectory(20, 31, Rate, '{40920, 818400, 4092000}, '{80, 80, 40}, '{3000, 150, 50},
+                   errors, starts);
+    for (int c = 0; c < 2; c++) begin
+      real seen;
+      real envelope;
+      real bound;
+      if (c == 0)
+        run_trajectory(21, 32, Rate, '{40920}, '{80}, '{4000}, reference, reference_starts);
+      else
+        run_trajectory(22, 33, Rate, '{40920, 818400}, '{80, 80}, '{3000, 200}, reference,
+                       reference_starts);
+      seen = largest(errors, starts, change[c], change[c] + Window);
+      envelope = largest(reference, reference_starts, change[c] - Window, change[c] + Window);
+      bound = envelope;
+      if (allowance)
+        bound += 1.05 * 360.0 * Rate * (period[c+1] * period[c+1] - period[c] * period[c]) / 12.0;
+      $display("phase continuity: change %0d at %.0f s, largest error %.3f deg in the next %.0f s, \
+envelope without the change %.3f deg, bound %.3f deg", c + 1, change[c], seen, Window, envelope,
+               bound);
+      if (seen > bound) ok = 0;
+    end
+    verdict(allowance ?
+                "carrier phase error within the envelope and the specified transient across tcoh 1, 20, 100 ms" :
+                "carrier phase error within the envelope across tcoh 1, 20, 100 ms and PLL 10, 5 Hz",
+            ok && board.errors == start_errors);
   endtask
 
   // 0.1 rad held constant at 10 Hz and 1 ms, loop open
@@ -457,6 +662,8 @@ module tb_loops;
       dump_t d = '0;
       real   angle = 0.1;
       d.loop.tcoh_samples = TCOH_SAMPLES_W'(40920);
+      d.next_tcoh_samples = TCOH_SAMPLES_W'(40920);
+      d.early_spacing = SPACING_W'(2);
       d.loop.pll_bw = 8'd80;
       d.flags[FLAG_WIPED] = 1'b1;
       d.flags[FLAG_FIRST_OF_TASK] = (k == 0);
@@ -470,7 +677,7 @@ module tb_loops;
       send(d);
       drain(5000);
       if (k == 0) first_word = last_carrier_word;
-      if (k > 0) predicted += 0.28691 + (k + 1) * 0.0032592;
+      if (k > 0) predicted += 0.287548 + (k + 1) * 0.0032741;
     end
     moved = real'(last_carrier_word - first_word);
     $display("small error: carrier word moved %.0f LSB over 49 updates, predicted %.2f", moved,
@@ -487,18 +694,32 @@ module tb_loops;
     core_rst_n <= 1'b1;
     @(posedge core_clk);
 
-    test_table_readback();
-    test_random(3000);
-    test_burst();
-    test_records_off();
-    test_reset_mid_traffic();
-    test_small_error();
-    test_bandwidth(1'b0, 80, 40920, 0.01, 3000);
-    test_bandwidth(1'b0, 80, 818400, 0.2, 600);
-    test_bandwidth(1'b0, 200, 818400, 0.5, 600);
-    test_bandwidth(1'b1, 80, 40920, 0.01, 3000);
-    test_bandwidth(1'b1, 80, 818400, 0.2, 600);
-    test_bandwidth(1'b1, 200, 818400, 0.5, 600);
+    // The half-chip DLL and the phase continuity run alone, each as its own suite entry
+    // plusargs match by prefix, so the longer name is tested first
+    if ($test$plusargs("continuity_transient")) begin
+      test_phase_continuity(1'b1);
+    end else if ($test$plusargs("continuity")) begin
+      test_phase_continuity(1'b0);
+    end else if ($test$plusargs("dll_spacing")) begin
+      test_bandwidth(1'b1, 80, 40920, 0.01, 3000, 1);
+      test_bandwidth(1'b1, 80, 818400, 0.2, 600, 1);
+      test_bandwidth(1'b1, 200, 818400, 0.5, 600, 1);
+    end else begin
+      test_table_readback();
+      test_random(3000);
+      test_burst();
+      test_records_off();
+      test_reset_mid_traffic();
+      test_small_error();
+      test_bandwidth(1'b0, 80, 40920, 0.01, 3000);
+      test_bandwidth(1'b0, 80, 818400, 0.2, 600);
+      test_bandwidth(1'b0, 200, 818400, 0.5, 600);
+      test_bandwidth(1'b1, 80, 40920, 0.01, 3000);
+      test_bandwidth(1'b1, 80, 818400, 0.2, 600);
+      test_bandwidth(1'b1, 200, 818400, 0.5, 600);
+      test_fll_assisted(80, 40, 40920, 3000);
+      test_fll_assisted(80, 40, 818400, 600);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
