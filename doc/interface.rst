@@ -1122,6 +1122,54 @@ values), and its *o* is the refinement offset. The refined Doppler word is
 dop\ :sub:`b` + ((*o* × step) >>> 3), which leaves at most an eighth of a
 step of error.
 
+Code refinement. The same pass also refines the code phase of each valid
+peak, because a lane is 1 / *s* chip wide and rounding to the nearest lane
+would leave up to half a chip at *s* = 1. It uses three cells of the winning
+group 4\ *i* + *q* of peak *i*: its lanes *E* / 2 - 1, *E* / 2 and *E* / 2 + 1,
+whose *S* over the pass are *l*, *c* and *r*. Lane *E* / 2 is the lane phase
+Φ\ :sub:`r` itself, and its neighbours lie one lane (*R*\ :sub:`b`) before and
+after it. With *m* = min(*l*, *r*), the differences
+
+  *x* = max(*l*, *r*) - *m*, *y* = *c* - *m*
+
+are compared with constant multiples, and the count *n* (0 to 3) of the three
+constants *K* of the table below for which 256 × *x* > *K* × *y* holds gives
+the magnitude of the refinement ρ in eighths of a lane. ρ = *n* when *r* > *l*,
+ρ = -*n* when *l* > *r*, and ρ = 0 when *l* = *r*. All products are exact
+(*x* and *y* are below 2\ :sup:`32`, so both sides fit in 40 bits).
+
+.. list-table::
+   :header-rows: 1
+
+   * - *s*
+     - *K*
+   * - 1
+     - 1, 14, 53
+   * - 2
+     - 22, 73, 135
+
+ρ is 0 when *s* = 4, when the descriptor is not BPSK (BOC(1,1) and TMBOC have
+a narrower correlation peak that the constants do not fit) and for an invalid
+peak. The constants are the ratio *x* / *y* at an error of 1/16, 3/16 and
+5/16 of a lane for the correlation triangle 1 - \|τ\| in chips, squared,
+times 256 and rounded. With *m* taken away, a noise floor common to the three
+cells cancels. ρ stops at ±3, so a signal half a lane off still leaves an
+eighth of a lane of error. The refined lane phase is
+
+  Φ\ :sub:`c` = Φ\ :sub:`r` + ((ρ × *R*\ :sub:`b`) >>> 3) (mod len)
+
+with ρ × *R*\ :sub:`b` a signed product on the 32-bit-fraction phase scale
+and >>> an arithmetic shift.
+
+For example, at *s* = 1 and ``NL`` = 64 (*E* = 4), peak 0 wins at *q* = 2, so
+the cells are lanes 9, 10 and 11 of the refinement pass. With *l* = 50,
+*c* = 9,050 and *r* = 1,050, *m* = 50, *x* = 1,000 and *y* = 9,000. 256 × *x* =
+256,000 is above 1 × 9,000 and 14 × 9,000 = 126,000 but not above
+53 × 9,000 = 477,000, so *n* = 2 and, since *r* > *l*, ρ = +2. With
+Φ\ :sub:`r` at chip 500, fraction 0x8000_0000, and *R*\ :sub:`b` =
+0x1_0000_0100, (2 × *R*\ :sub:`b`) >>> 3 = 0x4000_0040 and Φ\ :sub:`c` is chip
+500, fraction 0xC000_0040.
+
 The post-passes run on the lane array of the main passes. Each chain of
 lanes is a run of whole lane segments whose top lane takes its own replica
 stream, and every segment has its own carrier word, so a refinement pass
@@ -1151,7 +1199,8 @@ search takes
 
 where the tail *t* holds the drain of the last main pass through the power
 unit and the peak scanner (about 2 × ``NL`` clocks), the multiplier products
-that set up the post-passes (a few tens of clocks per peak), and for every
+that set up the post-passes and the code refinement (a few tens of clocks
+per peak), and for every
 post-pass its replica preload of ``NL`` / *L* or ``NL`` / 16 values and its
 drain through the power unit (about ``NL`` clocks). The cycle count in the
 record counts core clocks from the start of the first pass to the record.
@@ -1203,6 +1252,9 @@ stopped early and flag 2 (gap) when a sample gap stopped it.
    * - 2 + *i*
      - 44
      - peak *i* valid
+   * - 2 + *i*
+     - 47:45
+     - peak *i* code refinement ρ, signed eighths of a lane (0 when not valid)
    * - 2 + *i*
      - 63:48
      - peak *i* value as mantissa 10:0 and exponent 15:11, value ≈ mantissa × 2\ :sup:`exponent`
@@ -1259,14 +1311,19 @@ reads:
    * - code slot, len, descriptor
      - as in the ACQ
    * - code phase at S0, chip and 32-bit fraction
-     - Φ\ :sub:`r` - ((*R*\ :sub:`in` × (*D* - 1)) >> 1) (mod len), with *R*\ :sub:`in` = chip rate word + ((dop × ratio) >>> 32) at the refined dop
+     - Φ\ :sub:`c` - ((*R*\ :sub:`in` × (*D* - 1)) >> 1) (mod len), with *R*\ :sub:`in` = chip rate word + ((dop × ratio) >>> 32) at the refined dop
    * - Doppler word
      - the refined Doppler word
 
 The correction moves the phase from the centre of the first snapshot
-sample, which sums input samples S0 to S0 + *D* - 1, to S0, so the handoff
-phase is within 1 / (2\ *s*) chip of the signal, apart from noise and the
-residual Doppler error. A lookup of a missing tag or an invalid peak returns
+sample, which sums input samples S0 to S0 + *D* - 1, to S0. Without the
+code refinement the handoff phase would be within 1 / (2\ *s*) chip of the
+signal. With it, a BPSK signal at *s* = 1 or 2 is handed off within a quarter
+chip at any sub-sample code offset, apart from noise and the residual Doppler
+error. At *s* = 4 the lane alone leaves at most an eighth of a chip. For the
+example above with *D* = 40 and *R*\ :sub:`in` = 0x0800_0000 at the refined
+dop, (*R*\ :sub:`in` × 39) >> 1 = 0x9C00_0000, so the handoff phase is chip
+500, fraction 0x2400_0040. A lookup of a missing tag or an invalid peak returns
 not found.
 
 Secondary sync
