@@ -101,7 +101,15 @@ module ppy_search_replica
   logic [REQUEST_W-1:0] request_pick;
   logic [PRIMARY_ADDR_W-1:0] request_addr[REQUESTS];
   logic [REQUEST_W-1:0] return_pick_q;
+  logic return_stale_q;
   logic granted;
+  logic issue;
+  logic issue_valid_q;
+  logic issue_stale_q;
+  logic [REQUEST_W-1:0] issue_pick_q;
+  logic [PRIMARY_ADDR_W-1:0] issue_addr_q;
+  logic [UNITS-1:0] unit_load;
+  logic issue_unit_load;
 
   assign fold_chips = code_len >> fold_log;
   assign last_word_index = WORD_INDEX_W'((code_len - 1'b1) >> 6);
@@ -227,15 +235,45 @@ module ppy_search_replica
     end
   end
 
-  // No request in a load clock, so a word granted before the load cannot
-  // land in the freshly loaded unit.
-  assign search_code_read_valid = request_any && !flush && !preload_fresh && !preload_copy;
-  assign search_code_read_addr = request_addr[request_pick];
-  assign granted = search_code_read_valid && code_search_read_ready;
+  // The request leaves through a register, so the code memory's address path
+  // starts at a flop. A request that waits there while its unit is loaded or
+  // flushed still goes out, because valid is never withdrawn, but its word is
+  // dropped on return. No request is taken in a load clock, so a word picked
+  // before the load cannot land in the freshly loaded unit.
+  assign unit_load = {2{flush}} | ({2{preload_fresh || preload_copy}} & {!running_q, running_q});
+  assign issue_unit_load = unit_load[issue_pick_q[REQUEST_W-1]];
+  assign issue = request_any && !flush && !preload_fresh && !preload_copy &&
+      (!issue_valid_q || code_search_read_ready);
+  assign granted = issue_valid_q && code_search_read_ready;
+  assign search_code_read_valid = issue_valid_q;
+  assign search_code_read_addr = issue_addr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) return_pick_q <= '0;
-    else if (granted) return_pick_q <= request_pick;
+    if (!rst_n) begin
+      issue_valid_q  <= 1'b0;
+      issue_stale_q  <= 1'b0;
+      issue_pick_q   <= '0;
+      return_pick_q  <= '0;
+      return_stale_q <= 1'b0;
+    end else begin
+      if (issue) begin
+        issue_valid_q <= 1'b1;
+        issue_stale_q <= 1'b0;
+        issue_pick_q  <= request_pick;
+      end else if (granted) begin
+        issue_valid_q <= 1'b0;
+      end else if (issue_unit_load) begin
+        issue_stale_q <= 1'b1;
+      end
+      if (granted) begin
+        return_pick_q  <= issue_pick_q;
+        return_stale_q <= issue_stale_q || issue_unit_load;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) issue_addr_q <= request_addr[request_pick];
   end
 
   // Unit state
@@ -269,8 +307,10 @@ module ppy_search_replica
       );
       assign stepped_index = WORD_INDEX_W'(stepped_chip >> 6);
       assign move = unit_step[u] && (stepped_index != units_q[u].sub[m].word_index);
-      assign fill_current = code_search_read_data_valid && return_pick_q == REQUEST_W'(CURRENT);
-      assign fill_next = code_search_read_data_valid && return_pick_q == REQUEST_W'(CURRENT + 1);
+      assign fill_current = code_search_read_data_valid && !return_stale_q &&
+          return_pick_q == REQUEST_W'(CURRENT);
+      assign fill_next = code_search_read_data_valid && !return_stale_q &&
+          return_pick_q == REQUEST_W'(CURRENT + 1);
 
       always_ff @(posedge clk) begin
         if (load_fresh) begin
@@ -326,9 +366,9 @@ module ppy_search_replica
           status_q[u][m].current_pending <= 1'b0;
           status_q[u][m].next_pending <= 1'b0;
         end else begin
-          if (granted && request_pick == REQUEST_W'(CURRENT))
+          if (issue && request_pick == REQUEST_W'(CURRENT))
             status_q[u][m].current_pending <= 1'b1;
-          if (granted && request_pick == REQUEST_W'(CURRENT + 1))
+          if (issue && request_pick == REQUEST_W'(CURRENT + 1))
             status_q[u][m].next_pending <= 1'b1;
           if (fill_current) begin
             status_q[u][m].current_ok <= 1'b1;
