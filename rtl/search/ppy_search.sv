@@ -126,6 +126,12 @@ module ppy_search
   logic scan_read;
   logic scan_bank;
   logic [LANE_W-1:0] scan_lane;
+  logic peaks_read;
+  logic peaks_bank;
+  logic [LANE_W-1:0] peaks_lane;
+  logic cell_read;
+  logic cell_bank;
+  logic [LANE_W-1:0] cell_lane;
   logic [NONCOHERENT_W-1:0] scan_data;
   logic scan_busy;
   logic [BIN_W-1:0] scan_bin;
@@ -158,6 +164,7 @@ module ppy_search
   logic [PHASE_SAMPLES_W-1:0] post_preload_count;
   logic [PHASE_SAMPLES_W-1:0] resolved_phase[NUM_PEAKS];
   logic [OFFSET_W-1:0] offset[NUM_PEAKS];
+  logic [CODE_REFINE_W-1:0] code_refine[NUM_PEAKS];
   logic handoff_write;
   logic [1:0] handoff_peak;
   logic [CHIP_W-1:0] handoff_chip;
@@ -266,6 +273,7 @@ module ppy_search
       .refine         (post_refine),
       .run_pass       (post_run),
       .bank_done      (bank_done),
+      .bank_done_index(bank_done_index),
       .split          (post_split),
       .segment_carrier(post_carrier),
       .stream_chip    (post_chip),
@@ -275,8 +283,13 @@ module ppy_search
       .final_valid    (final_valid),
       .final_lane     (final_lane),
       .final_sum      (final_sum),
+      .cell_read      (cell_read),
+      .cell_bank      (cell_bank),
+      .cell_lane      (cell_lane),
+      .cell_data      (scan_data),
       .resolved_phase (resolved_phase),
       .offset         (offset),
+      .code_refine    (code_refine),
       .handoff_write  (handoff_write),
       .handoff_peak   (handoff_peak),
       .handoff_chip   (handoff_chip),
@@ -442,15 +455,21 @@ module ppy_search
       .scan_cells   (scan_cells),
       .scan_rate    (scan_rate),
       .scan_busy    (scan_busy),
-      .read_valid   (scan_read),
-      .read_bank    (scan_bank),
-      .read_lane    (scan_lane),
+      .read_valid   (peaks_read),
+      .read_bank    (peaks_bank),
+      .read_lane    (peaks_lane),
       .read_data    (scan_data),
       .sort         (peaks_sort),
       .peaks        (peaks),
       .noise_sum    (noise_sum),
       .cell_count   (cell_count)
   );
+
+  // The sum banks are read by the peak scanner in main passes and by the code
+  // refinement after the last post-pass, never both at once
+  assign scan_read = peaks_read || cell_read;
+  assign scan_bank = cell_read ? cell_bank : peaks_bank;
+  assign scan_lane = cell_read ? cell_lane : peaks_lane;
 
   ppy_search_results u_results (
       .clk                     (core_clk),
@@ -470,6 +489,7 @@ module ppy_search
       .cycle_count             (cycle_count),
       .resolved_phase          (resolved_phase),
       .offset                  (offset),
+      .code_refine             (code_refine),
       .handoff_write           (handoff_write),
       .handoff_peak            (handoff_peak),
       .handoff_chip            (handoff_chip),

@@ -14,6 +14,7 @@ module ppy_search_checker
     input logic    host_search_record_ready,
     input record_t search_host_record,
     input logic    search_code_read_valid,
+    input logic [PRIMARY_ADDR_W-1:0] search_code_read_addr,
     input logic    code_search_read_ready,
     input logic    replay_valid,
     input logic    running_ready,
@@ -22,6 +23,8 @@ module ppy_search_checker
     input logic [2:0] queue_count,
     input logic [3:0] ack_count,
     input logic    scan_read,
+    input logic    peaks_read,
+    input logic    cell_read,
     input logic    scan_bank,
     input logic    unload_valid,
     input logic    post_active,
@@ -49,7 +52,10 @@ module ppy_search_checker
       search_host_record
   ));
   code_read_stable :
-  assert property (search_code_read_valid && !code_search_read_ready |=> search_code_read_valid);
+  assert property (search_code_read_valid && !code_search_read_ready |=>
+                   search_code_read_valid && $stable(
+      search_code_read_addr
+  ));
 
   // Queue and acknowledgment FIFO bounds
   queue_bound :
@@ -73,7 +79,11 @@ module ppy_search_checker
   post_done_idle :
   assert property (post_done |-> !replay_valid && !unload_valid);
   post_not_scanned :
-  assert property (post_active |-> !scan_read);
+  assert property (post_active |-> !peaks_read);
+
+  // Refinement cells are read only once the lane array is idle
+  cells_after_passes :
+  assert property (cell_read |-> post_active && !peaks_read && !replay_valid && !unload_valid);
 
 endmodule
 

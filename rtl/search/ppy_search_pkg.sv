@@ -9,6 +9,7 @@ package ppy_search_pkg;
   localparam int NUM_STREAMS = 4;
   localparam int NUM_OFFSETS = 4;
   localparam int OFFSET_W = 4;
+  localparam int CODE_REFINE_W = 3;
   localparam int NUM_SEGMENTS = 16;
   localparam int ACK_FIFO_DEPTH = 8;
 

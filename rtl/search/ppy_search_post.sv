@@ -30,6 +30,7 @@ module ppy_search_post
     output logic                              refine,
     output logic                              run_pass,
     input  logic                              bank_done,
+    input  logic                              bank_done_index,
     output lane_split_t                       split,
     output logic        [         FREQ_W-1:0] segment_carrier[NUM_SEGMENTS],
     output logic        [         CHIP_W-1:0] stream_chip    [ NUM_STREAMS],
@@ -42,9 +43,16 @@ module ppy_search_post
     input logic [       LANE_W-1:0] final_lane,
     input logic [NONCOHERENT_W-1:0] final_sum,
 
+    // Cells of the finished refinement pass, read back from the sum banks
+    output logic                     cell_read,
+    output logic                     cell_bank,
+    output logic [       LANE_W-1:0] cell_lane,
+    input  logic [NONCOHERENT_W-1:0] cell_data,
+
     // Record fields and handoff
     output logic [PHASE_SAMPLES_W-1:0] resolved_phase [NUM_PEAKS],
     output logic [       OFFSET_W-1:0] offset         [NUM_PEAKS],
+    output logic [  CODE_REFINE_W-1:0] code_refine    [NUM_PEAKS],
     output logic                       handoff_write,
     output logic [                1:0] handoff_peak,
     output logic [         CHIP_W-1:0] handoff_chip,
@@ -77,6 +85,12 @@ module ppy_search_post
     P_REFINE_BASE,
     P_REFINE_SETUP,
     P_REFINE_PICK,
+    P_CELL_READ,
+    P_CELL_TAKE,
+    P_CELL_SPLIT,
+    P_CELL_DIFF,
+    P_CELL_COMPARE,
+    P_CELL_SHIFT,
     P_HANDOFF_DOPPLER,
     P_HANDOFF_CODE,
     P_HANDOFF_RATE,
@@ -88,6 +102,7 @@ module ppy_search_post
     R_PHASE,
     R_LANE,
     R_REFINE,
+    R_CELL,
     R_HANDOFF
   } reduce_e;
 
@@ -135,6 +150,19 @@ module ppy_search_post
   logic [NONCOHERENT_W-1:0] final_sum_q;
   logic bank_done_q;
 
+  logic refine_bank_q;
+  logic cell_enable;
+  logic [1:0] cell_index_q;
+  logic [NONCOHERENT_W-1:0] cell_q[3];
+  logic [NONCOHERENT_W-1:0] cell_low_q;
+  logic [NONCOHERENT_W-1:0] cell_high_q;
+  logic cell_later_q;
+  logic [NONCOHERENT_W-1:0] cell_x_q;
+  logic signed [NONCOHERENT_W:0] cell_y_q;
+  logic [1:0] cell_count_q;
+  logic [7:0] cell_constant;
+  logic [CODE_REFINE_W-1:0] code_refine_q[NUM_PEAKS];
+
   logic best_valid_q[RANGES];
   logic [NONCOHERENT_W-1:0] best_sum_q[RANGES];
   logic [LANE_W-1:0] best_lane_q[RANGES];
@@ -173,7 +201,8 @@ module ppy_search_post
   );
 
   assign mul_start = state_q inside {P_OFFSET_CARRIER, P_DOPPLER, P_CARRIER, P_CODE, P_RATE,
-                                     P_UNFOLD_LANE, P_HANDOFF_CODE, P_HANDOFF_RATE} &&
+                                     P_UNFOLD_LANE, P_CELL_COMPARE, P_CELL_SHIFT, P_HANDOFF_CODE,
+                                     P_HANDOFF_RATE} &&
       !mul_issued_q && mul_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,6 +238,14 @@ module ppy_search_post
       P_UNFOLD_LANE: begin
         mul_a = bin_rate_q[peak_q];
         mul_b = 32'(unfold_offset_q);
+      end
+      P_CELL_COMPARE: begin
+        mul_a = RATE_W'(cell_y_q);
+        mul_b = 32'(cell_constant);
+      end
+      P_CELL_SHIFT: begin
+        mul_a = cell_later_q ? bin_rate_q[peak_q] : -bin_rate_q[peak_q];
+        mul_b = 32'(cell_count_q);
       end
       P_HANDOFF_CODE: begin
         mul_a = RATE_W'(signed'(handoff_doppler));
@@ -285,6 +322,38 @@ module ppy_search_post
 
   for (genvar peak = 0; peak < NUM_PEAKS; peak++) begin : g_offset
     assign offset[peak] = OFFSET_W'({offset_pick_q[peak], 1'b1}) - OFFSET_W'(4);
+  end
+
+  // Code refinement from the centre lane of the winning group and its two
+  // neighbours, for BPSK at one or two samples a chip only
+  assign cell_enable = job.fields.spc_log < 2'd2 && job.fields.desc.modulation == MOD_BPSK;
+  assign cell_read = state_q == P_CELL_READ;
+  assign cell_bank = refine_bank_q;
+  assign cell_lane = {
+    peak_q,
+    offset_pick_q[peak_q],
+    REFINE_LOG'((NUM_LANES / NUM_SEGMENTS / 2) - 1 + 32'(cell_index_q))
+  };
+
+  always_comb begin
+    case ({
+      job.fields.spc_log[0], cell_index_q
+    })
+      3'b000:  cell_constant = 8'd1;
+      3'b001:  cell_constant = 8'd14;
+      3'b010:  cell_constant = 8'd53;
+      3'b100:  cell_constant = 8'd22;
+      3'b101:  cell_constant = 8'd73;
+      default: cell_constant = 8'd135;
+    endcase
+  end
+
+  for (genvar peak = 0; peak < NUM_PEAKS; peak++) begin : g_code_refine
+    assign code_refine[peak] = code_refine_q[peak];
+  end
+
+  always_ff @(posedge clk) begin
+    if (bank_done && active) refine_bank_q <= bank_done_index;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -424,6 +493,17 @@ module ppy_search_post
                   state_q <= P_REFINE_BASE;
                 end
               end
+              R_CELL: begin
+                lane_chip_q[peak_q] <= CHIP_W'(reduce_q);
+                lane_frac_q[peak_q] <= reduce_frac_q;
+                if (more_peaks) begin
+                  peak_q  <= peak_q + 1'b1;
+                  state_q <= P_CELL_READ;
+                end else begin
+                  peak_q  <= '0;
+                  state_q <= P_HANDOFF_DOPPLER;
+                end
+              end
               R_HANDOFF: begin
                 if (more_peaks) begin
                   peak_q  <= peak_q + 1'b1;
@@ -519,9 +599,71 @@ module ppy_search_post
         P_REFINE_PICK: begin
           for (int peak = 0; peak < NUM_PEAKS; peak++) begin
             offset_pick_q[peak] <= 2'(best_lane_q[peak] >> REFINE_LOG);
+            code_refine_q[peak] <= '0;
           end
-          peak_q  <= '0;
-          state_q <= P_HANDOFF_DOPPLER;
+          peak_q <= '0;
+          cell_index_q <= '0;
+          state_q <= cell_enable ? P_CELL_READ : P_HANDOFF_DOPPLER;
+        end
+
+        // Cells l, c and r of the winning group, one read a clock
+        P_CELL_READ: state_q <= P_CELL_TAKE;
+
+        P_CELL_TAKE: begin
+          cell_q[cell_index_q] <= cell_data;
+          if (cell_index_q == 2'd2) begin
+            cell_index_q <= '0;
+            state_q <= P_CELL_SPLIT;
+          end else begin
+            cell_index_q <= cell_index_q + 1'b1;
+            state_q <= P_CELL_READ;
+          end
+        end
+
+        P_CELL_SPLIT: begin
+          cell_later_q <= cell_q[2] > cell_q[0];
+          cell_low_q   <= (cell_q[2] > cell_q[0]) ? cell_q[0] : cell_q[2];
+          cell_high_q  <= (cell_q[2] > cell_q[0]) ? cell_q[2] : cell_q[0];
+          state_q      <= P_CELL_DIFF;
+        end
+
+        // y goes negative when the centre is below both neighbours, and then
+        // every compare holds
+        P_CELL_DIFF: begin
+          cell_x_q <= cell_high_q - cell_low_q;
+          cell_y_q <= signed'({1'b0, cell_q[1]}) - signed'({1'b0, cell_low_q});
+          cell_count_q <= '0;
+          state_q <= P_CELL_COMPARE;
+        end
+
+        // 256 x against K y for the three constants of the spc
+        P_CELL_COMPARE: begin
+          if (mul_done) begin
+            if (signed'({2'b0, cell_x_q, 8'b0}) > mul_product) cell_count_q <= cell_count_q + 1'b1;
+            if (cell_index_q == 2'd2) begin
+              cell_index_q <= '0;
+              state_q <= P_CELL_SHIFT;
+            end else begin
+              cell_index_q <= cell_index_q + 1'b1;
+            end
+          end
+        end
+
+        // Lane phase moved by rho eighths of a lane, rho = +-count
+        P_CELL_SHIFT: begin
+          if (mul_done) begin
+            logic [WIDE_W-1:0] phase;
+            phase = WIDE_W'({lane_chip_q[peak_q], lane_frac_q[peak_q]}) +
+                WIDE_W'(mul_product >>> 3);
+            code_refine_q[peak_q] <= cell_later_q ? CODE_REFINE_W'(cell_count_q) :
+                -CODE_REFINE_W'(cell_count_q);
+            reduce_q <= REDUCE_W'(signed'(phase) >>> CODE_FRAC_W);
+            reduce_frac_q <= phase[CODE_FRAC_W-1:0];
+            reduce_modulus_q <= REDUCE_W'(job.fields.code_len);
+            reduce_extra_q <= '0;
+            reduce_target_q <= R_CELL;
+            state_q <= P_REDUCE;
+          end
         end
 
         // Handoff of each valid peak at the refined Doppler

@@ -366,10 +366,8 @@ module ppy_search_replica
           status_q[u][m].current_pending <= 1'b0;
           status_q[u][m].next_pending <= 1'b0;
         end else begin
-          if (issue && request_pick == REQUEST_W'(CURRENT))
-            status_q[u][m].current_pending <= 1'b1;
-          if (issue && request_pick == REQUEST_W'(CURRENT + 1))
-            status_q[u][m].next_pending <= 1'b1;
+          if (issue && request_pick == REQUEST_W'(CURRENT)) status_q[u][m].current_pending <= 1'b1;
+          if (issue && request_pick == REQUEST_W'(CURRENT + 1)) status_q[u][m].next_pending <= 1'b1;
           if (fill_current) begin
             status_q[u][m].current_ok <= 1'b1;
             status_q[u][m].current_pending <= 1'b0;

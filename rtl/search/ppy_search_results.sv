@@ -24,6 +24,7 @@ module ppy_search_results
     // Post-pass results, and the handoff values one peak at a time
     input logic [PHASE_SAMPLES_W-1:0] resolved_phase [NUM_PEAKS],
     input logic [       OFFSET_W-1:0] offset         [NUM_PEAKS],
+    input logic [  CODE_REFINE_W-1:0] code_refine    [NUM_PEAKS],
     input logic                       handoff_write,
     input logic [                1:0] handoff_peak,
     input logic [         CHIP_W-1:0] handoff_chip,
@@ -113,8 +114,8 @@ module ppy_search_results
         valid = peaks[peak].valid && !truncated;
         record_q.payload[64*peak+:64] <= valid ? {value_field(
             peaks[peak].value
-        ), 3'b0, 1'b1, offset[peak], peaks[peak].bin, peaks[peak].phase, resolved_phase[peak]} :
-            64'h0;
+        ), code_refine[peak], 1'b1, offset[peak], peaks[peak].bin, peaks[peak].phase,
+            resolved_phase[peak]} : 64'h0;
       end
       record_q.payload[256+:64] <= {cell_count, noise_sum};
       record_q.payload[320+:64] <= {30'(cycle_count >> 6), pass_count, tag};
