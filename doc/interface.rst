@@ -1135,8 +1135,9 @@ after it. With *m* = min(*l*, *r*), the differences
 are compared with constant multiples, and the count *n* (0 to 3) of the three
 constants *K* of the table below for which 256 × *x* > *K* × *y* holds gives
 the magnitude of the refinement ρ in eighths of a lane. ρ = *n* when *r* > *l*,
-ρ = -*n* when *l* > *r*, and ρ = 0 when *l* = *r*. All products are exact
-(*x* and *y* are below 2\ :sup:`32`, so both sides fit in 40 bits).
+ρ = -*n* when *l* > *r*, and ρ = 0 when *l* = *r*. All products are exact.
+*y* is negative when *c* lies below both neighbours, and then every
+comparison with *x* > 0 holds.
 
 .. list-table::
    :header-rows: 1
