@@ -145,6 +145,17 @@ module ppy_search
   logic [NOISE_W-1:0] noise_sum;
   logic [CELL_COUNT_W-1:0] cell_count;
 
+  // Shared multiplier, the sequencer's in bin setup and the post-passes' after the sort
+  logic sequencer_mul_start;
+  logic signed [RATE_W-1:0] sequencer_mul_a;
+  logic [31:0] sequencer_mul_b;
+  logic post_mul_start;
+  logic signed [RATE_W-1:0] post_mul_a;
+  logic [31:0] post_mul_b;
+  logic mul_idle;
+  logic mul_done;
+  logic signed [MUL_PRODUCT_W-1:0] mul_product;
+
   // Record and handoff
   logic record_issue;
   logic truncated;
@@ -157,7 +168,12 @@ module ppy_search
   logic post_refine;
   logic post_run;
   lane_split_t post_split;
-  logic [FREQ_W-1:0] post_carrier[NUM_SEGMENTS];
+  logic post_carrier_write;
+  logic post_carrier_all;
+  logic [SEGMENT_W-1:0] post_carrier_segment;
+  logic [FREQ_W-1:0] post_carrier_word;
+  logic [FREQ_W-1:0] carrier_lower;
+  logic [FREQ_W-1:0] carrier_upper;
   logic [CHIP_W-1:0] post_chip[NUM_STREAMS];
   logic [CODE_FRAC_W-1:0] post_frac[NUM_STREAMS];
   logic [RATE_W-1:0] post_rate[NUM_STREAMS];
@@ -254,6 +270,12 @@ module ppy_search
       .gap_flag             (gap_flag),
       .pass_count           (pass_count),
       .cycle_count          (cycle_count),
+      .mul_start            (sequencer_mul_start),
+      .mul_a                (sequencer_mul_a),
+      .mul_b                (sequencer_mul_b),
+      .mul_idle             (mul_idle),
+      .mul_done             (mul_done),
+      .mul_product          (mul_product),
       .post_start           (post_start),
       .post_run             (post_run),
       .post_done            (post_done)
@@ -269,13 +291,22 @@ module ppy_search
       .done           (post_done),
       .job            (job),
       .peaks          (peaks),
+      .mul_start      (post_mul_start),
+      .mul_a          (post_mul_a),
+      .mul_b          (post_mul_b),
+      .mul_idle       (mul_idle),
+      .mul_done       (mul_done),
+      .mul_product    (mul_product),
       .active         (post_active),
       .refine         (post_refine),
       .run_pass       (post_run),
       .bank_done      (bank_done),
       .bank_done_index(bank_done_index),
       .split          (post_split),
-      .segment_carrier(post_carrier),
+      .carrier_write  (post_carrier_write),
+      .carrier_all    (post_carrier_all),
+      .carrier_segment(post_carrier_segment),
+      .carrier_word   (post_carrier_word),
       .stream_chip    (post_chip),
       .stream_frac    (post_frac),
       .stream_rate    (post_rate),
@@ -295,6 +326,20 @@ module ppy_search
       .handoff_chip   (handoff_chip),
       .handoff_frac   (handoff_frac),
       .handoff_doppler(handoff_doppler)
+  );
+
+  ppy_search_multiplier #(
+      .A_W      (RATE_W),
+      .PRODUCT_W(MUL_PRODUCT_W)
+  ) u_multiplier (
+      .clk    (core_clk),
+      .rst_n  (core_rst_n),
+      .start  (post_active ? post_mul_start : sequencer_mul_start),
+      .a      (post_active ? post_mul_a : sequencer_mul_a),
+      .b      (post_active ? post_mul_b : sequencer_mul_b),
+      .idle   (mul_idle),
+      .done   (mul_done),
+      .product(mul_product)
   );
 
   assign search_ingress_capture_cfg = '{
@@ -361,14 +406,19 @@ module ppy_search
   );
 
   // Segment carriers, registered because the carrier is first added one
-  // sample after the pass opens
+  // sample after the pass opens. The post-passes write them one segment a
+  // clock, or all at once, and they hold in between.
+  assign carrier_lower = job.fields.sideband ? replay_carrier + sideband_carrier : replay_carrier;
+  assign carrier_upper = job.fields.sideband ? replay_carrier - sideband_carrier : replay_carrier;
+
   always_ff @(posedge core_clk) begin
     for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
-      if (post_active) segment_carrier[segment] <= post_carrier[segment];
-      else if (job.fields.sideband && segment >= NUM_SEGMENTS / 2)
-        segment_carrier[segment] <= replay_carrier - sideband_carrier;
-      else if (job.fields.sideband) segment_carrier[segment] <= replay_carrier + sideband_carrier;
-      else segment_carrier[segment] <= replay_carrier;
+      if (!post_active) begin
+        segment_carrier[segment] <= (segment >= NUM_SEGMENTS / 2) ? carrier_upper : carrier_lower;
+      end else if (post_carrier_write &&
+                   (post_carrier_all || post_carrier_segment == SEGMENT_W'(segment))) begin
+        segment_carrier[segment] <= post_carrier_word;
+      end
     end
   end
 

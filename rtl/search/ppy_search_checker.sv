@@ -30,6 +30,8 @@ module ppy_search_checker
     input logic    post_active,
     input logic    post_run,
     input logic    post_done,
+    input logic    sequencer_mul_start,
+    input logic    post_mul_start,
     // Only the bank and first-interval bits of the tag are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [2:0] unload_tag
@@ -80,6 +82,10 @@ module ppy_search_checker
   assert property (post_done |-> !replay_valid && !unload_valid);
   post_not_scanned :
   assert property (post_active |-> !peaks_read);
+
+  // The bin setup and the post-passes never want the multiplier together
+  multiplier_apart :
+  assert property (!(sequencer_mul_start && post_mul_start));
 
   // Refinement cells are read only once the lane array is idle
   cells_after_passes :

@@ -10,7 +10,9 @@ package ppy_search_pkg;
   localparam int NUM_OFFSETS = 4;
   localparam int OFFSET_W = 4;
   localparam int CODE_REFINE_W = 3;
+  localparam int MUL_PRODUCT_W = 66;
   localparam int NUM_SEGMENTS = 16;
+  localparam int SEGMENT_W = 4;
   localparam int ACK_FIFO_DEPTH = 8;
 
   localparam int SNAP_LEVEL_W = 3;

@@ -25,6 +25,14 @@ module ppy_search_post
     /* verilator lint_on UNUSEDSIGNAL */
     input  peak_t    [NUM_PEAKS-1:0] peaks,
 
+    // Shared serial multiplier
+    output logic                            mul_start,
+    output logic signed [       RATE_W-1:0] mul_a,
+    output logic        [             31:0] mul_b,
+    input  logic                            mul_idle,
+    input  logic                            mul_done,
+    input  logic signed [MUL_PRODUCT_W-1:0] mul_product,
+
     // Pass requests and the setup of the requested pass
     output logic                              active,
     output logic                              refine,
@@ -32,10 +40,13 @@ module ppy_search_post
     input  logic                              bank_done,
     input  logic                              bank_done_index,
     output lane_split_t                       split,
-    output logic        [         FREQ_W-1:0] segment_carrier[NUM_SEGMENTS],
-    output logic        [         CHIP_W-1:0] stream_chip    [ NUM_STREAMS],
-    output logic        [    CODE_FRAC_W-1:0] stream_frac    [ NUM_STREAMS],
-    output logic        [         RATE_W-1:0] stream_rate    [ NUM_STREAMS],
+    output logic                              carrier_write,
+    output logic                              carrier_all,
+    output logic        [      SEGMENT_W-1:0] carrier_segment,
+    output logic        [         FREQ_W-1:0] carrier_word,
+    output logic        [         CHIP_W-1:0] stream_chip    [NUM_STREAMS],
+    output logic        [    CODE_FRAC_W-1:0] stream_frac    [NUM_STREAMS],
+    output logic        [         RATE_W-1:0] stream_rate    [NUM_STREAMS],
     output logic        [PHASE_SAMPLES_W-1:0] preload_count,
 
     // Finished lane sums of the running post-pass
@@ -60,7 +71,6 @@ module ppy_search_post
     output logic [         FREQ_W-1:0] handoff_doppler
 );
 
-  localparam int PRODUCT_W = 66;
   localparam int WIDE_W = 64;
   localparam int REDUCE_W = PHASE_SAMPLES_W + LANE_W + 4;
   localparam int REFINE_LOG = LANE_W - 4;
@@ -114,12 +124,6 @@ module ppy_search_post
   logic more_peaks;
   logic [2:0] fold_count;
 
-  logic mul_start;
-  logic signed [RATE_W-1:0] mul_a;
-  logic [31:0] mul_b;
-  logic mul_idle;
-  logic mul_done;
-  logic signed [PRODUCT_W-1:0] mul_product;
   logic mul_issued_q;
 
   logic signed [FREQ_W+2:0] triple_step_q;
@@ -150,6 +154,7 @@ module ppy_search_post
   logic [NONCOHERENT_W-1:0] final_sum_q;
   logic bank_done_q;
 
+  logic [SEGMENT_W-1:0] segment_q;
   logic refine_bank_q;
   logic cell_enable;
   logic [1:0] cell_index_q;
@@ -185,20 +190,6 @@ module ppy_search_post
     back = WIDE_W'(signed'(rate)) <<< half_log;
     return signed'(WIDE_W'({chip, frac})) - back;
   endfunction
-
-  ppy_search_multiplier #(
-      .A_W      (RATE_W),
-      .PRODUCT_W(PRODUCT_W)
-  ) u_multiplier (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .start  (mul_start),
-      .a      (mul_a),
-      .b      (mul_b),
-      .idle   (mul_idle),
-      .done   (mul_done),
-      .product(mul_product)
-  );
 
   assign mul_start = state_q inside {P_OFFSET_CARRIER, P_DOPPLER, P_CARRIER, P_CODE, P_RATE,
                                      P_UNFOLD_LANE, P_CELL_COMPARE, P_CELL_SHIFT, P_HANDOFF_CODE,
@@ -359,11 +350,14 @@ module ppy_search_post
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= P_IDLE;
-      refine  <= 1'b0;
+      refine <= 1'b0;
+      carrier_write <= 1'b0;
     end else if (abort) begin
       state_q <= P_IDLE;
-      refine  <= 1'b0;
+      refine <= 1'b0;
+      carrier_write <= 1'b0;
     end else begin
+      carrier_write <= 1'b0;
       case (state_q)
         P_IDLE: begin
           refine <= 1'b0;
@@ -423,7 +417,7 @@ module ppy_search_post
 
         P_RATE: begin
           if (mul_done) begin
-            bin_rate_q[peak_q] <= RATE_W'((PRODUCT_W'(1) << (32 - 32'(job.fields.spc_log))) +
+            bin_rate_q[peak_q] <= RATE_W'((MUL_PRODUCT_W'(1) << (32 - 32'(job.fields.spc_log))) +
                                           mul_product);
             resolved_phase[peak_q] <= peaks[peak_q].phase;
             lane_chip_q[peak_q] <= peaks[peak_q].chip;
@@ -520,7 +514,8 @@ module ppy_search_post
                   peak_q  <= peak_q + 1'b1;
                   state_q <= P_REFINE_BASE;
                 end else begin
-                  state_q <= P_REFINE_SETUP;
+                  segment_q <= '0;
+                  state_q   <= P_REFINE_SETUP;
                 end
               end
             endcase
@@ -528,9 +523,10 @@ module ppy_search_post
         end
 
         P_UNFOLD_SETUP: begin
-          for (int segment = 0; segment < NUM_SEGMENTS; segment++)
-          segment_carrier[segment] <= bin_carrier_q[peak_q];
-          state_q <= P_RUN;
+          carrier_write <= 1'b1;
+          carrier_all   <= 1'b1;
+          carrier_word  <= bin_carrier_q[peak_q];
+          state_q       <= P_RUN;
         end
 
         P_RUN: state_q <= P_WAIT;
@@ -578,22 +574,27 @@ module ppy_search_post
           state_q <= P_REDUCE;
         end
 
-        // Segment 4i + q runs peak i at offset q; a missing peak repeats peak 0
+        // Segment 4i + q runs peak i at offset q, one segment a clock. A
+        // missing peak repeats peak 0.
         P_REFINE_SETUP: begin
-          for (int stream = 1; stream < NUM_STREAMS; stream++) begin
-            if (!peaks[stream].valid) begin
-              stream_chip[stream] <= stream_chip[0];
-              stream_frac[stream] <= stream_frac[0];
-              stream_rate[stream] <= stream_rate[0];
+          logic [1:0] peak;
+          peak = peaks[segment_q[SEGMENT_W-1-:2]].valid ? segment_q[SEGMENT_W-1-:2] : 2'd0;
+          carrier_write <= 1'b1;
+          carrier_all <= 1'b0;
+          carrier_segment <= segment_q;
+          carrier_word <= bin_carrier_q[peak] + carrier_offset_q[segment_q[1:0]];
+          segment_q <= segment_q + 1'b1;
+          if (segment_q == SEGMENT_W'(NUM_SEGMENTS - 1)) begin
+            for (int stream = 1; stream < NUM_STREAMS; stream++) begin
+              if (!peaks[stream].valid) begin
+                stream_chip[stream] <= stream_chip[0];
+                stream_frac[stream] <= stream_frac[0];
+                stream_rate[stream] <= stream_rate[0];
+              end
             end
+            refine  <= 1'b1;
+            state_q <= P_RUN;
           end
-          for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
-            logic [1:0] peak;
-            peak = peaks[segment/NUM_OFFSETS].valid ? 2'(segment / NUM_OFFSETS) : 2'd0;
-            segment_carrier[segment] <= bin_carrier_q[peak] + carrier_offset_q[segment%NUM_OFFSETS];
-          end
-          refine  <= 1'b1;
-          state_q <= P_RUN;
         end
 
         P_REFINE_PICK: begin

@@ -83,13 +83,20 @@ module ppy_search_sequencer
     output logic [ PASS_COUNT_W-1:0] pass_count,
     output logic [CYCLE_COUNT_W-1:0] cycle_count,
 
+    // Shared serial multiplier
+    output logic                            mul_start,
+    output logic signed [       RATE_W-1:0] mul_a,
+    output logic        [             31:0] mul_b,
+    input  logic                            mul_idle,
+    input  logic                            mul_done,
+    input  logic signed [MUL_PRODUCT_W-1:0] mul_product,
+
     // Post-passes
     output logic post_start,
     input  logic post_run,
     input  logic post_done
 );
 
-  localparam int PRODUCT_W = 66;
 
   typedef enum logic [4:0] {
     S_IDLE,
@@ -124,12 +131,6 @@ module ppy_search_sequencer
   logic job_aborted_q;
   logic starting;
 
-  logic mul_start;
-  logic signed [RATE_W-1:0] mul_a;
-  logic [31:0] mul_b;
-  logic mul_idle;
-  logic mul_done;
-  logic signed [PRODUCT_W-1:0] mul_product;
   logic mul_issued_q;
 
   logic [BIN_W-1:0] setup_bin_q;
@@ -244,22 +245,8 @@ module ppy_search_sequencer
     else if (starting && abort_now) job_aborted_q <= 1'b1;
   end
 
-  // Serial multiplier, one product per visit of a multiplying state. The
-  // state moves on in the clock after done, so the issued flag must hold
-  // until then.
-  ppy_search_multiplier #(
-      .A_W      (RATE_W),
-      .PRODUCT_W(PRODUCT_W)
-  ) u_multiplier (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .start  (mul_start),
-      .a      (mul_a),
-      .b      (mul_b),
-      .idle   (mul_idle),
-      .done   (mul_done),
-      .product(mul_product)
-  );
+  // One product per visit of a multiplying state. The state moves on in the
+  // clock after done, so the issued flag must hold until then.
 
   assign mul_start = state_q inside {S_SIDEBAND, S_SETUP_CARRIER, S_SETUP_DOPPLER, S_SETUP_RATE} &&
       !mul_issued_q && mul_idle && !setup_ready_q;
@@ -535,7 +522,7 @@ module ppy_search_sequencer
 
         S_SETUP_RATE: begin
           if (mul_done) begin
-            setup_rate_q <= RATE_W'((PRODUCT_W'(1) << (32 - 32'(job_q.fields.spc_log))) +
+            setup_rate_q <= RATE_W'((MUL_PRODUCT_W'(1) << (32 - 32'(job_q.fields.spc_log))) +
                                     mul_product);
             setup_ready_q <= 1'b1;
             state_q <= pass_running_q ? S_PASSES : S_PRELOAD;
