@@ -111,6 +111,12 @@ module ppy_search_peaks
 
   logic [NOISE_W:0] noise_next;
 
+  // Sort
+  logic sorting_q;
+  logic [2:0] sort_step_q;
+  logic [1:0] sort_pair;
+  logic sort_swap;
+
   assign scan_busy   = scanning_q || tag1_q.valid || tag2_q.valid || held_q || decide_valid_q;
   assign issue_cell  = scanning_q && (!sideband || second_half_q);
 
@@ -312,8 +318,11 @@ module ppy_search_peaks
       for (int slot = 0; slot < NUM_PEAKS; slot++) list_q[slot].valid <= 1'b0;
     end else if (clear) begin
       for (int slot = 0; slot < NUM_PEAKS; slot++) list_q[slot].valid <= 1'b0;
-    end else if (sort) begin
-      list_q <= sorted(list_q);
+    end else if (sorting_q) begin
+      if (sort_swap) begin
+        list_q[sort_pair]      <= list_q[sort_pair+1'b1];
+        list_q[sort_pair+1'b1] <= list_q[sort_pair];
+      end
     end else if (decide_valid_q) begin
       logic [NUM_PEAKS-1:0] near;
       logic found;
@@ -352,23 +361,34 @@ module ppy_search_peaks
     end
   end
 
-  // Stable sort by value, largest first
-  function automatic peak_t [NUM_PEAKS-1:0] sorted(peak_t [NUM_PEAKS-1:0] list);
-    peak_t [NUM_PEAKS-1:0] result;
-    result = '0;
-    for (int slot = 0; slot < NUM_PEAKS; slot++) begin
-      int rank;
-      rank = 0;
-      for (int other = 0; other < NUM_PEAKS; other++) begin
-        if (other != slot && list[other].valid &&
-            (!list[slot].valid || list[other].value > list[slot].value ||
-             (list[other].value == list[slot].value && other < slot)))
-          rank++;
-      end
-      if (list[slot].valid) result[rank] = list[slot];
+  // Stable sort by value, largest first, as a bubble sort of six
+  // compare-and-swap steps on neighbouring slots, one a clock. The post-passes
+  // first read the list after their offset products, long after it ends.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sorting_q   <= 1'b0;
+      sort_step_q <= '0;
+    end else if (clear) begin
+      sorting_q <= 1'b0;
+    end else if (sort) begin
+      sorting_q   <= 1'b1;
+      sort_step_q <= '0;
+    end else if (sorting_q) begin
+      sort_step_q <= sort_step_q + 1'b1;
+      if (sort_step_q == 3'd5) sorting_q <= 1'b0;
     end
-    return result;
-  endfunction
+  end
+
+  always_comb begin
+    case (sort_step_q)
+      3'd1, 3'd4: sort_pair = 2'd1;
+      3'd2: sort_pair = 2'd2;
+      default: sort_pair = 2'd0;
+    endcase
+  end
+
+  assign sort_swap = list_q[sort_pair+1'b1].valid &&
+      (!list_q[sort_pair].valid || list_q[sort_pair+1'b1].value > list_q[sort_pair].value);
 
   assign peaks = list_q;
 
