@@ -51,9 +51,8 @@ module ppy_search_command
 
   logic check1_valid_q;
   logic check2_valid_q;
-  check_t check1_q;
-  check_t check2_q;
-  logic [21:0] check1_tcoh_len_q;
+  check_t check_q;
+  logic [21:0] check_tcoh_len_q;
   acq_fields_t fields_in;
   ack_status_e status1;
   ack_status_e status2;
@@ -137,29 +136,31 @@ module ppy_search_command
     end
   end
 
+  // One command is checked at a time, so both stages share one register
   always_ff @(posedge clk) begin
-    check1_q.is_abort <= host_search_cmd.opcode == OP_ABORT;
-    check1_q.status <= (host_search_cmd.opcode == OP_ACQ) ? status1 :
-        (host_search_cmd.opcode == OP_ABORT) ? ACK_OK : ACK_BAD_OPCODE;
-    check1_q.fields <= fields_in;
-    check1_q.decimation <= DECIMATION_W'(fields_in.desc.samples_per_chip >> fields_in.spc_log);
-    check1_tcoh_len_q <= 22'(fields_in.tcoh) * 22'(fields_in.code_len);
-    check1_q.folded_phases <= PHASE_SAMPLES_W'((18'(fields_in.code_len) << fields_in.spc_log)
-        >> fields_in.fold_log);
-    check1_q.coherent_samples <= '0;
-    check1_q.snap_samples <= '0;
+    if (host_search_cmd_valid && search_host_cmd_ready) begin
+      check_q.is_abort <= host_search_cmd.opcode == OP_ABORT;
+      check_q.status <= (host_search_cmd.opcode == OP_ACQ) ? status1 :
+          (host_search_cmd.opcode == OP_ABORT) ? ACK_OK : ACK_BAD_OPCODE;
+      check_q.fields <= fields_in;
+      check_q.decimation <= DECIMATION_W'(fields_in.desc.samples_per_chip >> fields_in.spc_log);
+      check_tcoh_len_q <= 22'(fields_in.tcoh) * 22'(fields_in.code_len);
+      check_q.folded_phases <= PHASE_SAMPLES_W'((18'(fields_in.code_len) << fields_in.spc_log)
+          >> fields_in.fold_log);
+    end
 
-    check2_q <= check1_q;
-    check2_q.coherent_samples <= COHERENT_SAMPLES_W'(check1_tcoh_len_q) << check1_q.fields.spc_log;
-    check2_q.snap_samples <= 32'(24'(check1_tcoh_len_q) << check1_q.fields.spc_log) *
-        32'(check1_q.fields.nnc);
+    if (check1_valid_q) begin
+      check_q.coherent_samples <= COHERENT_SAMPLES_W'(check_tcoh_len_q) << check_q.fields.spc_log;
+      check_q.snap_samples <= 32'(24'(check_tcoh_len_q) << check_q.fields.spc_log) *
+          32'(check_q.fields.nnc);
+    end
   end
 
   // Second stage, coherent interval and snapshot size, then the queue
   always_comb begin
-    if (check2_q.status != ACK_OK || check2_q.is_abort) status2 = check2_q.status;
-    else if (check2_q.coherent_samples < COHERENT_SAMPLES_W'(MIN_COHERENT)) status2 = ACK_BAD_TCOH;
-    else if (check2_q.snap_samples > 32'(MAX_SNAP_SAMPLES)) status2 = ACK_BAD_SEARCH;
+    if (check_q.status != ACK_OK || check_q.is_abort) status2 = check_q.status;
+    else if (check_q.coherent_samples < COHERENT_SAMPLES_W'(MIN_COHERENT)) status2 = ACK_BAD_TCOH;
+    else if (check_q.snap_samples > 32'(MAX_SNAP_SAMPLES)) status2 = ACK_BAD_SEARCH;
     else if (queue_count_q == QUEUE_COUNT_W'(QUEUE_DEPTH)) status2 = ACK_BUSY;
     else status2 = ACK_OK;
   end
@@ -169,28 +170,28 @@ module ppy_search_command
     int length;
     length = 0;
     for (int bit_index = 0; bit_index < COHERENT_SAMPLES_W; bit_index++) begin
-      if (check2_q.coherent_samples[bit_index]) length = bit_index + 1;
+      if (check_q.coherent_samples[bit_index]) length = bit_index + 1;
     end
     power_shift2 = (length / 2 >= 1) ? SHIFT_W'(length / 2 - 1) : '0;
   end
 
   always_comb begin
     job_in = '0;
-    job_in.fields = check2_q.fields;
-    job_in.decimation = check2_q.decimation;
-    job_in.coherent_samples = check2_q.coherent_samples;
-    job_in.snap_samples = SNAP_SAMPLES_W'(check2_q.snap_samples);
-    job_in.folded_phases = check2_q.folded_phases;
-    job_in.first_phase = check2_q.fields.window ?
-        PHASE_SAMPLES_W'(check2_q.fields.window_start) << check2_q.fields.spc_log : '0;
-    job_in.searched_phases = check2_q.fields.window ?
-        PHASE_SAMPLES_W'(check2_q.fields.window_length) << check2_q.fields.spc_log :
-        check2_q.folded_phases;
+    job_in.fields = check_q.fields;
+    job_in.decimation = check_q.decimation;
+    job_in.coherent_samples = check_q.coherent_samples;
+    job_in.snap_samples = SNAP_SAMPLES_W'(check_q.snap_samples);
+    job_in.folded_phases = check_q.folded_phases;
+    job_in.first_phase = check_q.fields.window ?
+        PHASE_SAMPLES_W'(check_q.fields.window_start) << check_q.fields.spc_log : '0;
+    job_in.searched_phases = check_q.fields.window ?
+        PHASE_SAMPLES_W'(check_q.fields.window_length) << check_q.fields.spc_log :
+        check_q.folded_phases;
     job_in.power_shift = power_shift2;
   end
 
-  assign abort_now = check2_valid_q && check2_q.is_abort;
-  assign queue_push = check2_valid_q && !check2_q.is_abort && status2 == ACK_OK;
+  assign abort_now = check2_valid_q && check_q.is_abort;
+  assign queue_push = check2_valid_q && !check_q.is_abort && status2 == ACK_OK;
 
   // One command in the check pipeline at a time, and room for the most
   // acknowledgments one command can cause (an ABORT with a full queue).
@@ -211,7 +212,7 @@ module ppy_search_command
 
   // The check result goes first, then the queue drain, then the sequencer.
   // The sequencer holds its acknowledgment until it is taken.
-  assign check_ack = check2_valid_q && (status2 != ACK_OK || check2_q.is_abort);
+  assign check_ack = check2_valid_q && (status2 != ACK_OK || check_q.is_abort);
   assign drain_ack = abort_drain_q && queue_count_q != '0;
   assign sequencer_ack_taken = sequencer_ack && !check_ack && !drain_ack &&
       ack_count_q != ACK_COUNT_W'(ACK_FIFO_DEPTH);
@@ -223,12 +224,12 @@ module ppy_search_command
     if (check_ack) begin
       ack_push = 1'b1;
       ack_in = make_ack(
-        check2_q.fields.cmd_id,
-        check2_q.is_abort ? OP_ABORT : OP_ACQ,
+        check_q.fields.cmd_id,
+        check_q.is_abort ? OP_ABORT : OP_ACQ,
         status2,
-        check2_q.is_abort ? 16'h0 : check2_q.fields.tag
+        check_q.is_abort ? 16'h0 : check_q.fields.tag
       );
-      if (check2_q.status == ACK_BAD_OPCODE) ack_in.opcode = OP_NOP;
+      if (check_q.status == ACK_BAD_OPCODE) ack_in.opcode = OP_NOP;
     end else if (drain_ack) begin
       ack_push = 1'b1;
       ack_in = make_ack(queue_q[queue_read_q].fields.cmd_id, OP_ACQ, ACK_ABORTED,
