@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in
 it. Each row is a fault they showed with a concrete case, the fix that went
 into the architecture, and the test or run that covers it. A second review
-of the plan added the rows marked R2.
+of the plan added the rows marked R2, and the row marked L1 is a fault
+found in later work on the search.
 
 .. list-table::
    :header-rows: 1
@@ -193,3 +194,16 @@ of the plan added the rows marked R2.
      - ``make search-targets``: 85 passes (84 main and one refinement),
        cycles +2.22% against the requirements' formula of main passes
        only.
+   * - L1
+     - At one sample a chip the handoff rounds the code phase to the nearest
+       lane, which allows half a chip. A noise-free sweep of the reference
+       model over sub-sample code offsets reached 0.513 chip.
+     - high
+     - The refinement pass also refines each held peak's code phase from
+       the centre lane of its winning group and the two neighbours, by
+       constant-multiple compares to an eighth of a lane (Code refinement in
+       the Post-passes section), and the handoff starts from that phase.
+       BPSK at spc 1 and 2 then stays within a quarter chip.
+     - The sub-sample sweep at spc 1 and 2 against the reference models,
+       ``tb-acq_handoff_spc1``, and the code refinement field of every
+       record in ``test-search``.

@@ -1066,7 +1066,7 @@ Modules and state
      - REC_ACQ record, result table and lookup
      - the four table entries, in flops
    * - ``ppy_search_multiplier``
-     - serial multiplier, one instance in the sequencer and one in ``ppy_search_post``
+     - serial multiplier, one instance in ``ppy_search`` shared by the bin setup and the post-passes
      - its partial product
 
 The lane array runs on ``lanes_clk`` from ``ppy_clock_gate``, which is
@@ -1078,7 +1078,8 @@ Commands
 
 ``ppy_search_command`` checks an ACQ in two stages, the first for the field
 checks and the second for the products (coherent samples and snapshot size)
-and the queue room. It takes one command at a time, and only while the
+and the queue room. It takes one command at a time, so both stages work on
+one register, and only while the
 acknowledgment FIFO has room for the most acknowledgments one command can
 cause (an ABORT with a full queue). Every acknowledgment goes through that
 one FIFO. When several are ready in one clock, the check result goes in
@@ -1120,7 +1121,7 @@ A search steps through these states:
    * - ``S_DRAIN``
      - wait for the last pass to leave the lanes, the power unit and the scanner
    * - ``S_SORT``
-     - sort the peak list and start the post-pass unit
+     - start the sort of the peak list and the post-pass unit
    * - ``S_POST``
      - run each post-pass that ``ppy_search_post`` asks for
    * - ``S_RECORD``
@@ -1130,6 +1131,15 @@ The serial multiplier takes eight bits of its unsigned operand a clock and
 registers each partial product before the add. A bin setup needs three
 products (the sideband word is formed once per search), which take far
 less than one pass, so the next bin is always ready at its pass boundary.
+The bin setup and the post-passes share the one multiplier. The sequencer
+only multiplies before the last main pass ends and the post-pass unit only
+after ``S_SORT``, and ``ppy_search`` hands the multiplier to the post-pass
+unit while it is active.
+
+The peak list is sorted in place by six compare-and-swap steps on
+neighbouring slots, one a clock, which is a stable bubble sort of four. The
+post-pass unit first reads the list after its four offset products, more
+than 20 clocks later.
 
 Main-pass pipeline
 ~~~~~~~~~~~~~~~~~~
@@ -1204,6 +1214,15 @@ sub-stream needs a new word every 64 chips, and at one chip a sample that is
 one word every 64 clocks. Even fold 4 with both units busy asks for at most
 eight words in 64 clocks.
 
+The request leaves the search from a register, so the code memory's
+arbiter and RAM address see a flop at the port. The picked request is
+loaded into that register when it is empty or granted, and its sub-stream is
+marked pending at once. Valid is never withdrawn. When the unit that a
+waiting request belongs to is loaded or flushed, the request still goes out,
+and the word that comes back one clock after the grant is dropped. No
+request is picked in a load clock, so a freshly loaded unit never gets a
+word meant for its earlier contents.
+
 Lane split
 ~~~~~~~~~~
 
@@ -1246,13 +1265,29 @@ one refinement pass for all peaks. For each pass it sets the lane split,
 the 16 segment carriers and the start phase and rate of each replica stream,
 and the sequencer runs it alone, from a fresh preload to its drain. The
 start phases are reduced modulo len by a compare and one add or subtract a
-clock.
+clock. The unit writes the segment carriers in ``ppy_search`` directly,
+all 16 at once for an unfolding pass and one a clock with one adder for a
+refinement pass, and the registers hold their value through the pass.
 
 The winners are picked from the finished sums as the power unit writes the
 last interval of the pass, in lane order, without a scan of the bank. An
 unfolding pass has one winner, and a refinement pass has one per peak
 (lanes are grouped by peak from their top two bits). The lowest lane wins
-among equal sums. Last, the unit works out the handoff phase and Doppler of
+among equal sums.
+
+After the refinement pass the unit reads three cells of each valid peak
+back from the sum bank that the pass filled, through the scanner's read
+port (the scanner is idle by then): the centre lane of the winning group
+and its two neighbours. The code refinement of the Post-passes section is
+then worked out serially. Two clocks form the smallest neighbour and the
+differences *x* and *y*, the shared multiplier forms *K* × *y* for the three
+constants of the spc, each compared with *x* shifted by 8, and a last
+product ρ × *R*\ :sub:`b` moves the lane phase, reduced modulo len like the
+start phases. This adds about 40 clocks a peak to the tail and needs no
+extra storage beyond the three cells. At spc 4 and for BOC descriptors the
+step is skipped.
+
+Last, the unit works out the handoff phase and Doppler of
 each peak, and ``ppy_search_results`` stores them in the table entry when
 the record is issued. A post-pass never reaches the peak scanner, so it adds
 nothing to the noise sum, the cell count or the peak list.

@@ -640,7 +640,8 @@ module ppy_search_post
         // 256 x against K y for the three constants of the spc
         P_CELL_COMPARE: begin
           if (mul_done) begin
-            if (signed'({2'b0, cell_x_q, 8'b0}) > mul_product) cell_count_q <= cell_count_q + 1'b1;
+            if (MUL_PRODUCT_W'(signed'({2'b0, cell_x_q, 8'b0})) > mul_product)
+              cell_count_q <= cell_count_q + 1'b1;
             if (cell_index_q == 2'd2) begin
               cell_index_q <= '0;
               state_q <= P_CELL_SHIFT;
