@@ -77,6 +77,8 @@ module ppy_search_command
   logic queue_pop;
   acq_job_t job_in;
   logic abort_drain_q;
+  logic abort_drain_next;
+  logic [ACK_COUNT_W-1:0] ack_count_next;
 
   // Field decode
   always_comb begin
@@ -194,9 +196,20 @@ module ppy_search_command
   assign queue_push = check2_valid_q && !check_q.is_abort && status2 == ACK_OK;
 
   // One command in the check pipeline at a time, and room for the most
-  // acknowledgments one command can cause (an ABORT with a full queue).
-  assign search_host_cmd_ready = !check1_valid_q && !check2_valid_q && !abort_drain_q &&
-      ack_count_q <= ACK_COUNT_W'(1);
+  // acknowledgments one command can cause (an ABORT with a full queue). The
+  // ready is a register, so it is formed from the next values of its terms.
+  assign abort_drain_next = abort_now || (abort_drain_q && !(queue_count_q == '0 ||
+      (queue_count_q == QUEUE_COUNT_W'(1) && queue_pop)));
+  assign ack_count_next = ack_count_q + ACK_COUNT_W'(ack_push) - ACK_COUNT_W'(ack_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_host_cmd_ready <= 1'b1;
+    end else begin
+      search_host_cmd_ready <= !(host_search_cmd_valid && search_host_cmd_ready) &&
+          !check1_valid_q && !abort_drain_next && ack_count_next <= ACK_COUNT_W'(1);
+    end
+  end
 
   // Acknowledgments
   function automatic ack_t make_ack(logic [CMD_ID_W-1:0] cmd_id, opcode_e opcode,
@@ -240,21 +253,28 @@ module ppy_search_command
     end
   end
 
-  assign ack_pop = search_host_ack_valid && host_search_ack_ready;
-  assign search_host_ack_valid = ack_count_q != '0;
-  assign search_host_ack = ack_fifo_q[ack_read_q];
+  // The head of the FIFO moves into an output register, so the port is
+  // driven from flops
+  assign ack_pop   = ack_count_q != '0 && (!search_host_ack_valid || host_search_ack_ready);
   assign ack_count = ack_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ack_read_q  <= '0;
+      ack_read_q <= '0;
       ack_write_q <= '0;
       ack_count_q <= '0;
+      search_host_ack_valid <= 1'b0;
     end else begin
       if (ack_push) ack_write_q <= ack_write_q + 1'b1;
       if (ack_pop) ack_read_q <= ack_read_q + 1'b1;
-      ack_count_q <= ack_count_q + ACK_COUNT_W'(ack_push) - ACK_COUNT_W'(ack_pop);
+      ack_count_q <= ack_count_next;
+      if (ack_pop) search_host_ack_valid <= 1'b1;
+      else if (host_search_ack_ready) search_host_ack_valid <= 1'b0;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ack_pop) search_host_ack <= ack_fifo_q[ack_read_q];
   end
 
   always_ff @(posedge clk) begin
@@ -277,10 +297,7 @@ module ppy_search_command
       if (queue_push) queue_write_q <= queue_write_q + 1'b1;
       if (queue_pop) queue_read_q <= queue_read_q + 1'b1;
       queue_count_q <= queue_count_q + QUEUE_COUNT_W'(queue_push) - QUEUE_COUNT_W'(queue_pop);
-      if (abort_now) abort_drain_q <= 1'b1;
-      else if (abort_drain_q && (queue_count_q == '0 ||
-               (queue_count_q == QUEUE_COUNT_W'(1) && queue_pop)))
-        abort_drain_q <= 1'b0;
+      abort_drain_q <= abort_drain_next;
     end
   end
 

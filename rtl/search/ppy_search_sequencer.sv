@@ -186,8 +186,18 @@ module ppy_search_sequencer
   assign kill = (abort_now && !(state_q inside {S_IDLE, S_RECORD})) || gap_kill;
 
   // Capture and snapshot
-  assign capture_start = state_q == S_CAPTURE_REQUEST && !abort_now && !job_aborted_q;
-  assign capture_abort = abort_now && state_q == S_CAPTURE;
+  // Start and abort reach the ingress from registers, one clock after the
+  // state decides them. The ingress sees the start before any abort of the
+  // same capture, because an abort needs S_CAPTURE.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_start <= 1'b0;
+      capture_abort <= 1'b0;
+    end else begin
+      capture_start <= state_q == S_CAPTURE_REQUEST && !abort_now && !job_aborted_q;
+      capture_abort <= abort_now && state_q == S_CAPTURE;
+    end
+  end
   assign capturing = state_q == S_CAPTURE;
   assign snapshot_invalidate = gap || (state_q == S_START && !job_q.fields.reuse) ||
       (kill && state_q == S_CAPTURE);
