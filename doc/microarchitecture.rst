@@ -1088,6 +1088,16 @@ of the running ACQ waits until it gets in. An ACQ is taken from the queue as
 soon as the sequencer is idle, so the queue holds the four ACQs behind the
 running one.
 
+Every output of the search comes from a register, so a path that crosses
+into another unit starts at a flop. The command ready is registered and is
+formed from the next values of the check stages, the ABORT drain and the
+acknowledgment count. The head of the acknowledgment FIFO moves into an
+output register, so an acknowledgment leaves one clock after it enters the
+FIFO. The sequencer registers the capture start and abort for the ingress,
+which sees each one clock after the state decides it. An abort needs
+``S_CAPTURE``, which comes after the start, so the ingress always has the
+start first.
+
 ABORT is never queued. It acts as it leaves the second check stage, two
 clocks after the search takes it. In that clock the sequencer stops the
 capture or the passes, and the queue is then drained as ``ABORTED``. A
