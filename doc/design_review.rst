@@ -204,6 +204,7 @@ found in later work on the search.
        constant-multiple compares to an eighth of a lane (Code refinement in
        the Post-passes section), and the handoff starts from that phase.
        BPSK at spc 1 and 2 then stays within a quarter chip.
-     - The sub-sample sweep at spc 1 and 2 against the reference models,
-       ``tb-acq_handoff_spc1``, and the code refinement field of every
-       record in ``test-search``.
+     - ``tb-acq_handoff_sweep1`` and ``tb-acq_handoff_sweep2`` (BPSK
+       codes at sub-lane offsets at spc 1 and 2, handoff within a quarter
+       chip), ``tb-acq_handoff_spc1``, and the code refinement field of
+       every record in ``test-search``.
