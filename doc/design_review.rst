@@ -192,7 +192,7 @@ found in later work on the search.
      - No unfolding pass at fold 1, and the per-peak work shares passes.
        The target is measured against the requirements' formula.
      - ``make search-targets``: 85 passes (84 main and one refinement),
-       cycles +2.22% against the requirements' formula of main passes
+       cycles +2.33% against the requirements' formula of main passes
        only.
    * - L1
      - At one sample a chip the handoff rounds the code phase to the nearest

@@ -1222,7 +1222,7 @@ gives:
      - 99.90%
      - at least 95%
    * - cycles (record resolution 64) against *N* × 84 = 171,864
-     - 175,680, +2.22%
+     - 175,872, +2.33%
      - within 3%
 
 Record
