@@ -1297,6 +1297,13 @@ start phases. This adds about 40 clocks a peak to the tail and needs no
 extra storage beyond the three cells. At spc 4 and for BOC descriptors the
 step is skipped.
 
+Without noise the rule leaves about 0.14 chip at spc 1 and 0.06 chip at
+spc 2, which is the fit and the eighth-lane step together. Noise takes the
+rest of the quarter chip. At spc 1 the neighbour on the far side of the
+signal holds little more than the noise floor, so at low C/N0 noise can
+pick the wrong side. ``make tb-acq_handoff_sweep1`` and
+``make tb-acq_handoff_sweep2`` reached 0.242 chip and 0.073 chip.
+
 Last, the unit works out the handoff phase and Doppler of
 each peak, and ``ppy_search_results`` stores them in the table entry when
 the record is issued. A post-pass never reaches the peak scanner, so it adds
