@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in
 it. Each row is a fault they showed with a concrete case, the fix that went
 into the architecture, and the test or run that covers it. A second review
 of the plan added the rows marked R2. The rows marked R3 record faults in
-the loop arithmetic that were found after the loops unit was built, in the
-same form.
+the loop arithmetic found after the loops unit was built, and the row
+marked L1 a fault found in later work on the search, in the same form.
 
 .. list-table::
    :header-rows: 1
@@ -193,7 +193,7 @@ same form.
      - No unfolding pass at fold 1, and the per-peak work shares passes.
        The target is measured against the requirements' formula.
      - ``make search-targets``: 85 passes (84 main and one refinement),
-       cycles +2.22% against the requirements' formula of main passes
+       cycles +2.33% against the requirements' formula of main passes
        only.
    * - R3-1
      - At the SYNC follow-on from 1 ms to 20 ms the last 1 ms update adds a
@@ -224,3 +224,17 @@ same form.
      - ``test-loops`` checks the gains bit-exactly at random spacings, and
        ``test-loops-dll-spacing`` measures the DLL noise bandwidth with the
        early and late taps half a chip apart.
+   * - L1
+     - At one sample a chip the handoff rounds the code phase to the nearest
+       lane, which allows half a chip. A noise-free sweep of the reference
+       model over sub-sample code offsets reached 0.513 chip.
+     - high
+     - The refinement pass also refines each held peak's code phase from
+       the centre lane of its winning group and the two neighbours, by
+       constant-multiple compares to an eighth of a lane (Code refinement in
+       the Post-passes section), and the handoff starts from that phase.
+       BPSK at spc 1 and 2 then stays within a quarter chip.
+     - ``tb-acq_handoff_sweep1`` and ``tb-acq_handoff_sweep2`` (BPSK
+       codes at sub-lane offsets at spc 1 and 2, handoff within a quarter
+       chip), ``tb-acq_handoff_spc1``, and the code refinement field of
+       every record in ``test-search``.

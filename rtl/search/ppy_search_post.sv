@@ -25,16 +25,28 @@ module ppy_search_post
     /* verilator lint_on UNUSEDSIGNAL */
     input  peak_t    [NUM_PEAKS-1:0] peaks,
 
+    // Shared serial multiplier
+    output logic                            mul_start,
+    output logic signed [       RATE_W-1:0] mul_a,
+    output logic        [             31:0] mul_b,
+    input  logic                            mul_idle,
+    input  logic                            mul_done,
+    input  logic signed [MUL_PRODUCT_W-1:0] mul_product,
+
     // Pass requests and the setup of the requested pass
     output logic                              active,
     output logic                              refine,
     output logic                              run_pass,
     input  logic                              bank_done,
+    input  logic                              bank_done_index,
     output lane_split_t                       split,
-    output logic        [         FREQ_W-1:0] segment_carrier[NUM_SEGMENTS],
-    output logic        [         CHIP_W-1:0] stream_chip    [ NUM_STREAMS],
-    output logic        [    CODE_FRAC_W-1:0] stream_frac    [ NUM_STREAMS],
-    output logic        [         RATE_W-1:0] stream_rate    [ NUM_STREAMS],
+    output logic                              carrier_write,
+    output logic                              carrier_all,
+    output logic        [      SEGMENT_W-1:0] carrier_segment,
+    output logic        [         FREQ_W-1:0] carrier_word,
+    output logic        [         CHIP_W-1:0] stream_chip    [NUM_STREAMS],
+    output logic        [    CODE_FRAC_W-1:0] stream_frac    [NUM_STREAMS],
+    output logic        [         RATE_W-1:0] stream_rate    [NUM_STREAMS],
     output logic        [PHASE_SAMPLES_W-1:0] preload_count,
 
     // Finished lane sums of the running post-pass
@@ -42,9 +54,16 @@ module ppy_search_post
     input logic [       LANE_W-1:0] final_lane,
     input logic [NONCOHERENT_W-1:0] final_sum,
 
+    // Cells of the finished refinement pass, read back from the sum banks
+    output logic                     cell_read,
+    output logic                     cell_bank,
+    output logic [       LANE_W-1:0] cell_lane,
+    input  logic [NONCOHERENT_W-1:0] cell_data,
+
     // Record fields and handoff
     output logic [PHASE_SAMPLES_W-1:0] resolved_phase [NUM_PEAKS],
     output logic [       OFFSET_W-1:0] offset         [NUM_PEAKS],
+    output logic [  CODE_REFINE_W-1:0] code_refine    [NUM_PEAKS],
     output logic                       handoff_write,
     output logic [                1:0] handoff_peak,
     output logic [         CHIP_W-1:0] handoff_chip,
@@ -52,7 +71,6 @@ module ppy_search_post
     output logic [         FREQ_W-1:0] handoff_doppler
 );
 
-  localparam int PRODUCT_W = 66;
   localparam int WIDE_W = 64;
   localparam int REDUCE_W = PHASE_SAMPLES_W + LANE_W + 4;
   localparam int REFINE_LOG = LANE_W - 4;
@@ -77,6 +95,12 @@ module ppy_search_post
     P_REFINE_BASE,
     P_REFINE_SETUP,
     P_REFINE_PICK,
+    P_CELL_READ,
+    P_CELL_TAKE,
+    P_CELL_SPLIT,
+    P_CELL_DIFF,
+    P_CELL_COMPARE,
+    P_CELL_SHIFT,
     P_HANDOFF_DOPPLER,
     P_HANDOFF_CODE,
     P_HANDOFF_RATE,
@@ -88,6 +112,7 @@ module ppy_search_post
     R_PHASE,
     R_LANE,
     R_REFINE,
+    R_CELL,
     R_HANDOFF
   } reduce_e;
 
@@ -99,12 +124,6 @@ module ppy_search_post
   logic more_peaks;
   logic [2:0] fold_count;
 
-  logic mul_start;
-  logic signed [RATE_W-1:0] mul_a;
-  logic [31:0] mul_b;
-  logic mul_idle;
-  logic mul_done;
-  logic signed [PRODUCT_W-1:0] mul_product;
   logic mul_issued_q;
 
   logic signed [FREQ_W+2:0] triple_step_q;
@@ -135,6 +154,20 @@ module ppy_search_post
   logic [NONCOHERENT_W-1:0] final_sum_q;
   logic bank_done_q;
 
+  logic [SEGMENT_W-1:0] segment_q;
+  logic refine_bank_q;
+  logic cell_enable;
+  logic [1:0] cell_index_q;
+  logic [NONCOHERENT_W-1:0] cell_q[3];
+  logic [NONCOHERENT_W-1:0] cell_low_q;
+  logic [NONCOHERENT_W-1:0] cell_high_q;
+  logic cell_later_q;
+  logic [NONCOHERENT_W-1:0] cell_x_q;
+  logic signed [NONCOHERENT_W:0] cell_y_q;
+  logic [1:0] cell_count_q;
+  logic [7:0] cell_constant;
+  logic [CODE_REFINE_W-1:0] code_refine_q[NUM_PEAKS];
+
   logic best_valid_q[RANGES];
   logic [NONCOHERENT_W-1:0] best_sum_q[RANGES];
   logic [LANE_W-1:0] best_lane_q[RANGES];
@@ -158,22 +191,9 @@ module ppy_search_post
     return signed'(WIDE_W'({chip, frac})) - back;
   endfunction
 
-  ppy_search_multiplier #(
-      .A_W      (RATE_W),
-      .PRODUCT_W(PRODUCT_W)
-  ) u_multiplier (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .start  (mul_start),
-      .a      (mul_a),
-      .b      (mul_b),
-      .idle   (mul_idle),
-      .done   (mul_done),
-      .product(mul_product)
-  );
-
   assign mul_start = state_q inside {P_OFFSET_CARRIER, P_DOPPLER, P_CARRIER, P_CODE, P_RATE,
-                                     P_UNFOLD_LANE, P_HANDOFF_CODE, P_HANDOFF_RATE} &&
+                                     P_UNFOLD_LANE, P_CELL_COMPARE, P_CELL_SHIFT, P_HANDOFF_CODE,
+                                     P_HANDOFF_RATE} &&
       !mul_issued_q && mul_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,6 +229,14 @@ module ppy_search_post
       P_UNFOLD_LANE: begin
         mul_a = bin_rate_q[peak_q];
         mul_b = 32'(unfold_offset_q);
+      end
+      P_CELL_COMPARE: begin
+        mul_a = RATE_W'(cell_y_q);
+        mul_b = 32'(cell_constant);
+      end
+      P_CELL_SHIFT: begin
+        mul_a = cell_later_q ? bin_rate_q[peak_q] : -bin_rate_q[peak_q];
+        mul_b = 32'(cell_count_q);
       end
       P_HANDOFF_CODE: begin
         mul_a = RATE_W'(signed'(handoff_doppler));
@@ -287,14 +315,49 @@ module ppy_search_post
     assign offset[peak] = OFFSET_W'({offset_pick_q[peak], 1'b1}) - OFFSET_W'(4);
   end
 
+  // Code refinement from the centre lane of the winning group and its two
+  // neighbours, for BPSK at one or two samples a chip only
+  assign cell_enable = job.fields.spc_log < 2'd2 && job.fields.desc.modulation == MOD_BPSK;
+  assign cell_read = state_q == P_CELL_READ;
+  assign cell_bank = refine_bank_q;
+  assign cell_lane = {
+    peak_q,
+    offset_pick_q[peak_q],
+    REFINE_LOG'((NUM_LANES / NUM_SEGMENTS / 2) - 1 + 32'(cell_index_q))
+  };
+
+  always_comb begin
+    case ({
+      job.fields.spc_log[0], cell_index_q
+    })
+      3'b000:  cell_constant = 8'd1;
+      3'b001:  cell_constant = 8'd14;
+      3'b010:  cell_constant = 8'd53;
+      3'b100:  cell_constant = 8'd22;
+      3'b101:  cell_constant = 8'd73;
+      default: cell_constant = 8'd135;
+    endcase
+  end
+
+  for (genvar peak = 0; peak < NUM_PEAKS; peak++) begin : g_code_refine
+    assign code_refine[peak] = code_refine_q[peak];
+  end
+
+  always_ff @(posedge clk) begin
+    if (bank_done && active) refine_bank_q <= bank_done_index;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= P_IDLE;
-      refine  <= 1'b0;
+      refine <= 1'b0;
+      carrier_write <= 1'b0;
     end else if (abort) begin
       state_q <= P_IDLE;
-      refine  <= 1'b0;
+      refine <= 1'b0;
+      carrier_write <= 1'b0;
     end else begin
+      carrier_write <= 1'b0;
       case (state_q)
         P_IDLE: begin
           refine <= 1'b0;
@@ -354,7 +417,7 @@ module ppy_search_post
 
         P_RATE: begin
           if (mul_done) begin
-            bin_rate_q[peak_q] <= RATE_W'((PRODUCT_W'(1) << (32 - 32'(job.fields.spc_log))) +
+            bin_rate_q[peak_q] <= RATE_W'((MUL_PRODUCT_W'(1) << (32 - 32'(job.fields.spc_log))) +
                                           mul_product);
             resolved_phase[peak_q] <= peaks[peak_q].phase;
             lane_chip_q[peak_q] <= peaks[peak_q].chip;
@@ -424,6 +487,17 @@ module ppy_search_post
                   state_q <= P_REFINE_BASE;
                 end
               end
+              R_CELL: begin
+                lane_chip_q[peak_q] <= CHIP_W'(reduce_q);
+                lane_frac_q[peak_q] <= reduce_frac_q;
+                if (more_peaks) begin
+                  peak_q  <= peak_q + 1'b1;
+                  state_q <= P_CELL_READ;
+                end else begin
+                  peak_q  <= '0;
+                  state_q <= P_HANDOFF_DOPPLER;
+                end
+              end
               R_HANDOFF: begin
                 if (more_peaks) begin
                   peak_q  <= peak_q + 1'b1;
@@ -440,7 +514,8 @@ module ppy_search_post
                   peak_q  <= peak_q + 1'b1;
                   state_q <= P_REFINE_BASE;
                 end else begin
-                  state_q <= P_REFINE_SETUP;
+                  segment_q <= '0;
+                  state_q   <= P_REFINE_SETUP;
                 end
               end
             endcase
@@ -448,9 +523,10 @@ module ppy_search_post
         end
 
         P_UNFOLD_SETUP: begin
-          for (int segment = 0; segment < NUM_SEGMENTS; segment++)
-          segment_carrier[segment] <= bin_carrier_q[peak_q];
-          state_q <= P_RUN;
+          carrier_write <= 1'b1;
+          carrier_all   <= 1'b1;
+          carrier_word  <= bin_carrier_q[peak_q];
+          state_q       <= P_RUN;
         end
 
         P_RUN: state_q <= P_WAIT;
@@ -498,30 +574,98 @@ module ppy_search_post
           state_q <= P_REDUCE;
         end
 
-        // Segment 4i + q runs peak i at offset q; a missing peak repeats peak 0
+        // Segment 4i + q runs peak i at offset q, one segment a clock. A
+        // missing peak repeats peak 0.
         P_REFINE_SETUP: begin
-          for (int stream = 1; stream < NUM_STREAMS; stream++) begin
-            if (!peaks[stream].valid) begin
-              stream_chip[stream] <= stream_chip[0];
-              stream_frac[stream] <= stream_frac[0];
-              stream_rate[stream] <= stream_rate[0];
+          logic [1:0] peak;
+          peak = peaks[segment_q[SEGMENT_W-1-:2]].valid ? segment_q[SEGMENT_W-1-:2] : 2'd0;
+          carrier_write <= 1'b1;
+          carrier_all <= 1'b0;
+          carrier_segment <= segment_q;
+          carrier_word <= bin_carrier_q[peak] + carrier_offset_q[segment_q[1:0]];
+          segment_q <= segment_q + 1'b1;
+          if (segment_q == SEGMENT_W'(NUM_SEGMENTS - 1)) begin
+            for (int stream = 1; stream < NUM_STREAMS; stream++) begin
+              if (!peaks[stream].valid) begin
+                stream_chip[stream] <= stream_chip[0];
+                stream_frac[stream] <= stream_frac[0];
+                stream_rate[stream] <= stream_rate[0];
+              end
             end
+            refine  <= 1'b1;
+            state_q <= P_RUN;
           end
-          for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
-            logic [1:0] peak;
-            peak = peaks[segment/NUM_OFFSETS].valid ? 2'(segment / NUM_OFFSETS) : 2'd0;
-            segment_carrier[segment] <= bin_carrier_q[peak] + carrier_offset_q[segment%NUM_OFFSETS];
-          end
-          refine  <= 1'b1;
-          state_q <= P_RUN;
         end
 
         P_REFINE_PICK: begin
           for (int peak = 0; peak < NUM_PEAKS; peak++) begin
             offset_pick_q[peak] <= 2'(best_lane_q[peak] >> REFINE_LOG);
+            code_refine_q[peak] <= '0;
           end
-          peak_q  <= '0;
-          state_q <= P_HANDOFF_DOPPLER;
+          peak_q <= '0;
+          cell_index_q <= '0;
+          state_q <= cell_enable ? P_CELL_READ : P_HANDOFF_DOPPLER;
+        end
+
+        // Cells l, c and r of the winning group, one read a clock
+        P_CELL_READ: state_q <= P_CELL_TAKE;
+
+        P_CELL_TAKE: begin
+          cell_q[cell_index_q] <= cell_data;
+          if (cell_index_q == 2'd2) begin
+            cell_index_q <= '0;
+            state_q <= P_CELL_SPLIT;
+          end else begin
+            cell_index_q <= cell_index_q + 1'b1;
+            state_q <= P_CELL_READ;
+          end
+        end
+
+        P_CELL_SPLIT: begin
+          cell_later_q <= cell_q[2] > cell_q[0];
+          cell_low_q   <= (cell_q[2] > cell_q[0]) ? cell_q[0] : cell_q[2];
+          cell_high_q  <= (cell_q[2] > cell_q[0]) ? cell_q[2] : cell_q[0];
+          state_q      <= P_CELL_DIFF;
+        end
+
+        // y goes negative when the centre is below both neighbours, and then
+        // every compare holds
+        P_CELL_DIFF: begin
+          cell_x_q <= cell_high_q - cell_low_q;
+          cell_y_q <= signed'({1'b0, cell_q[1]}) - signed'({1'b0, cell_low_q});
+          cell_count_q <= '0;
+          state_q <= P_CELL_COMPARE;
+        end
+
+        // 256 x against K y for the three constants of the spc
+        P_CELL_COMPARE: begin
+          if (mul_done) begin
+            if (MUL_PRODUCT_W'(signed'({2'b0, cell_x_q, 8'b0})) > mul_product)
+              cell_count_q <= cell_count_q + 1'b1;
+            if (cell_index_q == 2'd2) begin
+              cell_index_q <= '0;
+              state_q <= P_CELL_SHIFT;
+            end else begin
+              cell_index_q <= cell_index_q + 1'b1;
+            end
+          end
+        end
+
+        // Lane phase moved by rho eighths of a lane, rho = +-count
+        P_CELL_SHIFT: begin
+          if (mul_done) begin
+            logic [WIDE_W-1:0] phase;
+            phase = WIDE_W'({lane_chip_q[peak_q], lane_frac_q[peak_q]}) +
+                WIDE_W'(mul_product >>> 3);
+            code_refine_q[peak_q] <= cell_later_q ? CODE_REFINE_W'(cell_count_q) :
+                -CODE_REFINE_W'(cell_count_q);
+            reduce_q <= REDUCE_W'(signed'(phase) >>> CODE_FRAC_W);
+            reduce_frac_q <= phase[CODE_FRAC_W-1:0];
+            reduce_modulus_q <= REDUCE_W'(job.fields.code_len);
+            reduce_extra_q <= '0;
+            reduce_target_q <= R_CELL;
+            state_q <= P_REDUCE;
+          end
         end
 
         // Handoff of each valid peak at the refined Doppler
