@@ -17,6 +17,7 @@ package ppy_tb_pkg;
   `include "ppy_tb_env.svh"
   `include "ppy_tb_tests.svh"
   `include "ppy_tb_sync_tests.svh"
+  `include "ppy_tb_host_tests.svh"
   `include "ppy_tb_search_tests.svh"
 
   function automatic ppy_tb_test make_test(string name, ppy_tb_env env);

@@ -98,13 +98,11 @@ class ppy_tb_acq_config;
     return first_doppler + 32'(bin) * step;
   endfunction
 
-  // Status of the ordered checks, before the queue check. A spc code of 3 names no spc, so
-  // only the zero test of the descriptor check applies to it.
+  // Status of the ordered checks, before the queue check
   function int unsigned check_status(int num_lanes);
-    if (samples_per_chip == 0) return ACK_BAD_DESCRIPTOR;
-    if (spc_code != 3 && samples_per_chip % spc() != 0) return ACK_BAD_DESCRIPTOR;
-    if (len == 0 || longint'(slot) * 2048 + len > 524288) return ACK_BAD_CODE;
     if (spc_code == 3 || fold_code == 3) return ACK_BAD_SEARCH;
+    if (samples_per_chip == 0 || samples_per_chip % spc() != 0) return ACK_BAD_DESCRIPTOR;
+    if (len == 0 || longint'(slot) * 2048 + len > 524288) return ACK_BAD_CODE;
     if (len % fold() != 0 || bin_count == 0 || nnc == 0) return ACK_BAD_SEARCH;
     if (sideband && spc() != 4) return ACK_BAD_SEARCH;
     if (window && (window_start >= len || window_len == 0 || window_len > len / fold()))
@@ -140,9 +138,11 @@ class ppy_tb_acq_peak;
   int unsigned folded;
   int unsigned resolved;
   int offset;
+  int code_refinement;
   longint unsigned value;
   longint unsigned phase;
   longint unsigned resolved_phase;
+  longint unsigned refined_phase;
   bit [31:0] doppler;
   int unsigned handoff_chip;
   bit [31:0] handoff_frac;
@@ -504,6 +504,7 @@ class ppy_tb_search_model;
         bit [31:0] doppler;
         longint rate;
         longint unsigned best = 0;
+        longint unsigned winner[];
         if (!peak.valid) continue;
         doppler = cfg.bin_doppler(peak.bin);
         rate = replica_rate(cfg, doppler);
@@ -512,21 +513,46 @@ class ppy_tb_search_model;
         for (int q = 0; q < 4; q++) begin
           longint shift = (longint'(offsets[q]) * longint'(signed'(cfg.step))) >>> 3;
           longint unsigned group_best = 0;
+          longint unsigned sums[] = new[group_lanes];
           wipe(32'(decimation) * doppler + 32'(longint'(decimation) * shift), samples);
           for (int e = 0; e < group_lanes; e++) begin
-            longint unsigned s = lane_sum(cfg, values, e);
-            if (s > group_best) group_best = s;
+            sums[e] = lane_sum(cfg, values, e);
+            if (sums[e] > group_best) group_best = sums[e];
           end
           if (q == 0 || group_best > best) begin
             best = group_best;
             peak.offset = offsets[q];
+            winner = sums;
           end
         end
         peak.doppler = doppler + 32'((longint'(peak.offset) * longint'(signed'(cfg.step))) >>> 3);
+        peak.code_refinement = code_refinement(cfg, winner[group_lanes/2-1], winner[group_lanes/2],
+                                               winner[group_lanes/2+1]);
+        peak.refined_phase = wrap_position(
+            longint'(peak.resolved_phase) + ((longint'(peak.code_refinement) * rate) >>> 3),
+            cfg.len);
         handoff(cfg, peak);
       end
       result.post_passes++;
     end
+  endfunction
+
+  // Code refinement in eighths of a lane from the winning group's centre lane and its neighbours
+  static function int code_refinement(ppy_tb_acq_config cfg, longint unsigned left,
+                                      longint unsigned centre, longint unsigned right);
+    longint thresholds[3];
+    longint low = longint'(left < right ? left : right);
+    longint x = longint'(left > right ? left : right) - low;
+    longint y = longint'(centre) - low;
+    int count = 0;
+    if (cfg.modulation != MOD_BPSK || left == right) return 0;
+    case (cfg.spc())
+      1: thresholds = '{1, 14, 53};
+      2: thresholds = '{22, 73, 135};
+      default: return 0;
+    endcase
+    foreach (thresholds[n]) if (256 * x > thresholds[n] * y) count++;
+    return right > left ? count : -count;
   endfunction
 
   // Code phase at S0 for the channel manager
@@ -534,7 +560,7 @@ class ppy_tb_search_model;
     longint product = longint'(signed'(peak.doppler)) * longint'({32'd0, cfg.ratio});
     longint input_rate = longint'({32'd0, cfg.chip_rate}) + (product >>> 32);
     longint back = (input_rate * longint'(cfg.decimation() - 1)) >>> 1;
-    longint position = wrap_position(longint'(peak.resolved_phase) - back, cfg.len);
+    longint position = wrap_position(longint'(peak.refined_phase) - back, cfg.len);
     peak.handoff_chip = int'(position >> 32);
     peak.handoff_frac = position[31:0];
   endfunction
@@ -548,6 +574,7 @@ class ppy_tb_search_model;
     beat[39:32] = 8'(peak.bin);
     beat[43:40] = 4'(peak.offset);
     beat[44] = 1'b1;
+    beat[47:45] = 3'(peak.code_refinement);
     beat[63:48] = value_field(peak.value);
     return beat;
   endfunction

@@ -282,13 +282,14 @@ virtual class ppy_tb_search_test extends ppy_tb_test;
     for (int i = 0; i < 4; i++) begin
       bit [63:0] want = ppy_tb_search_model::peak_beat(expected.peaks[i]);
       bit [63:0] seen = record_beat(record, 2 + i);
-      bit [63:0] mask = expected.peaks[i].valid ? '1 : 64'h0000_1F00_0000_0000;
+      bit [63:0] mask = expected.peaks[i].valid ? '1 : 64'h0000_FF00_0000_0000;
       if ((seen & mask) != (want & mask)) begin
         errors++;
         $error(
-            "REC_ACQ tag %0d peak %0d: resolved %0d folded %0d bin %0d offset %h valid %0b value %h, model %0d %0d %0d %h %0b %h",
-            cfg.tag, i, seen[15:0], seen[31:16], seen[39:32], seen[43:40], seen[44], seen[63:48],
-            want[15:0], want[31:16], want[39:32], want[43:40], want[44], want[63:48]);
+            "REC_ACQ tag %0d peak %0d: resolved %0d folded %0d bin %0d offset %h valid %0b refinement %h value %h, model %0d %0d %0d %h %0b %h %h",
+            cfg.tag, i, seen[15:0], seen[31:16], seen[39:32], seen[43:40], seen[44], seen[47:45],
+            seen[63:48], want[15:0], want[31:16], want[39:32], want[43:40], want[44], want[47:45],
+            want[63:48]);
       end
     end
     if (record[6*64+:40] != expected.noise[39:0]) begin
@@ -317,12 +318,13 @@ virtual class ppy_tb_search_test extends ppy_tb_test;
     for (int i = 0; i < 4; i++)
     if (expected.peaks[i].valid)
       $display(
-          "search:   peak %0d bin %0d folded %0d resolved %0d offset %0d value %0d handoff chip %0d frac %h",
+          "search:   peak %0d bin %0d folded %0d resolved %0d offset %0d refinement %0d value %0d handoff chip %0d frac %h",
           i,
           expected.peaks[i].bin,
           expected.peaks[i].folded,
           expected.peaks[i].resolved,
           expected.peaks[i].offset,
+          expected.peaks[i].code_refinement,
           expected.peaks[i].value,
           expected.peaks[i].handoff_chip,
           expected.peaks[i].handoff_frac
@@ -1621,6 +1623,128 @@ class ppy_tb_test_acq_handoff_spc1 extends ppy_tb_search_test;
   endtask
 endclass
 
+// Handoff sweep over sub-lane code offsets. Eight codes share one snapshot, code q placed q/8 of
+// a lane (plus a little jitter) past a lane centre at S0. Each is searched with the snapshot
+// reused and handed to its own channel at once, because the result table holds only four tags.
+// The refined handoff must land within a quarter chip of the generator's phase at S0, both in
+// the model and in the channel's latched code phase.
+class ppy_tb_test_acq_handoff_sweep extends ppy_tb_search_test;
+  int spc_code;
+
+  function new(ppy_tb_env test_env, int spc_selector);
+    super.new(test_env);
+    spc_code = spc_selector;
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 12_000_000;
+  endfunction
+
+  task automatic body();
+    localparam int Codes = 8;
+    bit codes[Codes][];
+    ppy_tb_signal signals[Codes];
+    bit [31:0] args[6];
+    bit [511:0] acks[Codes];
+    int ids[Codes];
+    int chips[Codes];
+    int spc = 1 << spc_code;
+    int count = Codes < env.num_channels ? Codes : env.num_channels;
+    real worst = 0.0;
+    longint unsigned start;
+    start_search_reader();
+    setup_search_bands();
+    env.set_ctrl(0, 1);
+    for (int q = 0; q < count; q++) begin
+      random_code(codes[q], 1023);
+      env.load_code(40 + q, codes[q]);
+    end
+    set_snapshot_threshold(40 / spc);
+
+    // Code q sits q/8 of a lane past chip c at S0, with c leaving room for a 16-chip window
+    align_to_block(start);
+    for (int q = 0; q < count; q++) begin
+      real lanes = (real'(q) + 0.1 * rng.uniform()) / 8.0;
+      chips[q] = 20 + rng.below(980);
+      signals[q] = make_signal(codes[q], MOD_BPSK, L1ChipRate, L1Carrier, L1caIf,
+                               real'(rng.range(-300, 300)), 53.0, start);
+      signals[q].chips_at_zero += real'(chips[q]) + lanes / real'(spc);
+      env.fe.signals.push_back(signals[q]);
+    end
+
+    for (int q = 0; q < count; q++) begin
+      string what = $sformatf("spc %0d code %0d", spc, q);
+      acq_args(args, 120 + q, DescL1ca, 40 + q, spc_code, 0, 1023, 2, 1, doppler_word(-500.0),
+               doppler_word(500.0), 3, 0, q != 0, 1, chips[q] - 8, 16);
+      acq(args, ACK_OK, {"ACQ ", what}, ids[q]);
+      wait_acq_record(ids[q], {"ACQ ", what});
+      if (!launches[ids[q]].have_record) continue;
+      if (q == 0 && record_time(launches[ids[0]].record) != start)
+        $error("%s: capture started at %0d, the codes were placed for %0d", what,
+               record_time(launches[ids[0]].record), start);
+      check_acq_truth(launches[ids[q]], signals[q], what, 1);
+      worst = max_real(worst, check_quarter_chip(launches[ids[q]], signals[q], what));
+      trk_from_acq_args(args, q, DescL1ca, 120 + q, 0, 4, 8, 1, 120, 40, 40);
+      env.command(OP_TRK, args, ACK_OK, acks[q], {"TRK from ", what});
+    end
+    for (int q = 0; q < count; q++) begin
+      real error;
+      check_latched_quarter(q, signals[q], acks[q], $sformatf("spc %0d code %0d", spc, q), error);
+      worst = max_real(worst, error);
+    end
+    $display("sweep: spc %0d, largest handoff error %.3f chip over %0d codes", spc, worst, count);
+  endtask
+
+  static function real max_real(real a, real b);
+    return a > b ? a : b;
+  endfunction
+
+  function real check_quarter_chip(ppy_tb_acq_launch launch, ppy_tb_signal signal, string what);
+    ppy_tb_acq_peak peak = launch.result.peaks[0];
+    real handoff = real'(peak.handoff_chip) + real'(peak.handoff_frac) / TwoTo32;
+    real truth = signal.code_phase(env.fe.time_of(record_time(launch.record)));
+    real error = cyclic_distance(handoff, truth, real'(launch.cfg.len));
+    $display("sweep: %s handoff %.4f, signal %.4f, error %.3f chip, refinement %0d", what, handoff,
+             truth, error, peak.code_refinement);
+    if (error > 0.25)
+      $error("%s: handoff chip %.4f at S0, the signal is at %.4f, %.3f chip off", what, handoff,
+             truth, error);
+    return error;
+  endfunction
+
+  // LATCH in the block after the start, before any loop update
+  task automatic check_latched_quarter(int channel, ppy_tb_signal signal, bit [511:0] trk_ack,
+                                       string what, output real error);
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    int latches_before = env.latches.size();
+    longint unsigned limit;
+    error = 0.0;
+    if (trk_ack == '0) return;
+    while (env.fe.core_time < 1024 * (env.ack_start_block(trk_ack) + 1) + 200)
+      @(posedge env.fe_vif.clk);
+    args = '{default: 0};
+    args[0] = 32'(1) << channel;
+    env.command(OP_LATCH, args, ACK_OK, ack, {what, " LATCH"});
+    limit = env.cycle + 60_000;
+    while (env.cycle < limit && env.latches.size() == latches_before) @(posedge env.core_vif.clk);
+    if (env.latches.size() == latches_before) begin
+      $error("%s: no LATCH record", what);
+      return;
+    end
+    begin
+      bit [511:0] latch = env.latches[$];
+      bit [63:0] code = record_beat(latch, 3);
+      real chips = real'(code[45:32]) + real'(code[31:0]) / TwoTo32;
+      real truth = signal.code_phase(env.fe.time_of(record_time(latch)));
+      error = cyclic_distance(chips, truth, real'(signal.code.size()));
+      $display("sweep: %s latched chip %.4f, signal %.4f, error %.3f chip", what, chips, truth,
+               error);
+      if (error > 0.25) $error("%s: latched chip %.4f, the signal is at %.4f", what, chips, truth);
+    end
+  endtask
+endclass
+
 // spc code 3 names no spc, so the multiple-of-spc test of the descriptor cannot apply to it
 // and the search-field check answers it with BAD_SEARCH
 class ppy_tb_test_acq_spc_code3 extends ppy_tb_search_test;
@@ -1652,6 +1776,8 @@ function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
   ppy_tb_test_acq_fields acq_fields;
   ppy_tb_test_acq_spc_code3 acq_spc_code3;
   ppy_tb_test_acq_handoff_spc1 acq_handoff_spc1;
+  ppy_tb_test_acq_handoff_sweep acq_handoff_sweep;
+  ppy_tb_test sync_test;
   case (name)
     "acq_bpsk": begin
       acq_bpsk = new(env);
@@ -1697,6 +1823,17 @@ function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
       acq_handoff_spc1 = new(env);
       return acq_handoff_spc1;
     end
-    default: return null;
+    "acq_handoff_sweep1": begin
+      acq_handoff_sweep = new(env, 0);
+      return acq_handoff_sweep;
+    end
+    "acq_handoff_sweep2": begin
+      acq_handoff_sweep = new(env, 1);
+      return acq_handoff_sweep;
+    end
+    default: begin
+      sync_test = make_sync_test(name, env);
+      return sync_test != null ? sync_test : make_host_test(name, env);
+    end
   endcase
 endfunction

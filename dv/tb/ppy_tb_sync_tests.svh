@@ -736,3 +736,10 @@ class ppy_tb_test_sync_checks extends ppy_tb_test_sync;
     wait_dumps(tracking, env.dumps[tracking].size() + 2, 1_000_000);
   endtask
 endclass
+
+// Returns the sync test of that name that the package does not list, or null
+function automatic ppy_tb_test make_sync_test(string name, ppy_tb_env env);
+  case (name)
+    default: return null;
+  endcase
+endfunction

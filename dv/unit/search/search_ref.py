@@ -224,7 +224,7 @@ def back(acq, chip, frac, steps, rate):
 
 def post_passes(acq, code_bits, samp_i, samp_q, peaks, lanes, lane_sums):
     """Unfolding and refinement as the Post-passes section defines them; returns the pass count
-    and appends resolved phase and offset to every peak."""
+    and appends resolved phase, offset, refined lane phase and code refinement to every peak."""
     s = 1 << acq.spc_log
     fold = 1 << acq.fold_log
     d = acq.spc_in >> acq.spc_log
@@ -272,9 +272,24 @@ def post_passes(acq, code_bits, samp_i, samp_q, peaks, lanes, lane_sums):
             vals = lane_sums(rep, *wiped((carrier + d * shift) & MASK32), width)
             top = int(vals.max())
             if best is None or top > best[0]:
-                best = (top, o)
-        peak.extend([phase, best[1], chip, frac])
+                best = (top, o, [int(v) for v in vals[width // 2 - 1:width // 2 + 2]])
+        rho = code_refinement(acq, *best[2])
+        total = ((chip << 32) + frac + ((rho * rate) >> 3)) % (acq.length << 32)
+        peak.extend([phase, best[1], total >> 32, total & MASK32, rho])
     return passes
+
+
+REFINEMENT_CONSTANTS = {0: (1, 14, 53), 1: (22, 73, 135)}
+
+
+def code_refinement(acq, left, centre, right):
+    """Code refinement in eighths of a lane from the winning group's three centre cells."""
+    if acq.modulation != 0 or acq.spc_log not in REFINEMENT_CONSTANTS or left == right:
+        return 0
+    low = min(left, right)
+    x, y = max(left, right) - low, centre - low
+    n = sum(1 for k in REFINEMENT_CONSTANTS[acq.spc_log] if 256 * x > k * y)
+    return n if right > left else -n
 
 
 def update(peaks, cand, s, pf):
@@ -350,10 +365,10 @@ def record_words(peaks, noise, cells, passes, tag):
     words = []
     for i in range(4):
         if i < len(peaks):
-            b, ph, v, resolved, offset = (peaks[i][0], peaks[i][1], peaks[i][2], peaks[i][5],
-                                          peaks[i][6])
-            words.append((value_field(v) << 48) | (1 << 44) | ((offset & 15) << 40) | (b << 32) |
-                         (ph << 16) | resolved)
+            b, ph, v, resolved, offset, rho = (peaks[i][0], peaks[i][1], peaks[i][2],
+                                               peaks[i][5], peaks[i][6], peaks[i][9])
+            words.append((value_field(v) << 48) | ((rho & 7) << 45) | (1 << 44) |
+                         ((offset & 15) << 40) | (b << 32) | (ph << 16) | resolved)
         else:
             words.append(0)
     words.append((cells << 40) | noise)
