@@ -8,6 +8,7 @@ class ppy_tb_axi_memory;
   bit                           commit_at_b;
   longint                       error_burst;
   bit                   [  1:0] error_resp;
+  int unsigned                  exokay_percent;
 
   // Ring layout the writer must follow
   bit                   [ 39:0] ring_base;
@@ -46,6 +47,7 @@ class ppy_tb_axi_memory;
     commit_at_b = 0;
     error_burst = -1;
     error_resp = 2'b10;
+    exokay_percent = 0;
     ring_base = '0;
     ring_size_log2 = 4;
     max_outstanding = 0;
@@ -139,8 +141,8 @@ class ppy_tb_axi_memory;
         vif.bvalid <= 0;
         b_busy = 0;
         b_count++;
-        if (commit_at_b && b_resp == 2'b00) commit(b_addr, b_data, b_index);
-        if (b_resp != 2'b00) stopped = 1;
+        if (commit_at_b && !b_resp[1]) commit(b_addr, b_data, b_index);
+        if (b_resp[1]) stopped = 1;
         else if (!stopped && longint'(acked_index) == b_index) acked_index++;
       end else if (!vif.bvalid) begin
         if (b_wait > 0) b_wait--;
@@ -157,7 +159,7 @@ class ppy_tb_axi_memory;
         b_resp = error_resp;
         error_count++;
       end else begin
-        b_resp = 2'b00;
+        b_resp = exokay_percent != 0 && rng.percent(exokay_percent) ? 2'b01 : 2'b00;
         if (!commit_at_b) commit(addr, data, index);
       end
       burst_count++;

@@ -1624,10 +1624,12 @@ class ppy_tb_test_acq_handoff_spc1 extends ppy_tb_search_test;
 endclass
 
 // Handoff sweep over sub-lane code offsets. Eight codes share one snapshot, code q placed q/8 of
-// a lane (plus a little jitter) past a lane centre at S0. Each is searched with the snapshot
-// reused and handed to its own channel at once, because the result table holds only four tags.
-// The refined handoff must land within a quarter chip of the generator's phase at S0, both in
-// the model and in the channel's latched code phase.
+// a lane (plus a little jitter) past chip c at S0. Each is searched with the snapshot reused and
+// handed to its own channel at once, because the result table holds only four tags. The refined
+// handoff must land within a quarter chip of the generator's phase at S0, both in the model and
+// in the channel's latched code phase. The signals are strong (60 dB-Hz, four noncoherent
+// intervals) because at 53 dB-Hz the neighbouring cells of a peak at spc 1 are buried in noise
+// and the refinement goes the wrong way often enough to reach 0.24 chip.
 class ppy_tb_test_acq_handoff_sweep extends ppy_tb_search_test;
   int spc_code;
 
@@ -1667,14 +1669,14 @@ class ppy_tb_test_acq_handoff_sweep extends ppy_tb_search_test;
       real lanes = (real'(q) + 0.1 * rng.uniform()) / 8.0;
       chips[q] = 20 + rng.below(980);
       signals[q] = make_signal(codes[q], MOD_BPSK, L1ChipRate, L1Carrier, L1caIf,
-                               real'(rng.range(-300, 300)), 53.0, start);
+                               real'(rng.range(-300, 300)), 60.0, start);
       signals[q].chips_at_zero += real'(chips[q]) + lanes / real'(spc);
       env.fe.signals.push_back(signals[q]);
     end
 
     for (int q = 0; q < count; q++) begin
       string what = $sformatf("spc %0d code %0d", spc, q);
-      acq_args(args, 120 + q, DescL1ca, 40 + q, spc_code, 0, 1023, 2, 1, doppler_word(-500.0),
+      acq_args(args, 120 + q, DescL1ca, 40 + q, spc_code, 0, 1023, 4, 1, doppler_word(-500.0),
                doppler_word(500.0), 3, 0, q != 0, 1, chips[q] - 8, 16);
       acq(args, ACK_OK, {"ACQ ", what}, ids[q]);
       wait_acq_record(ids[q], {"ACQ ", what});

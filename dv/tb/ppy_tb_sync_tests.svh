@@ -737,9 +737,192 @@ class ppy_tb_test_sync_checks extends ppy_tb_test_sync;
   endtask
 endclass
 
+// Pilots at their real primary length of 10,230 chips (1 ms, 40,920 samples a period): SYNC with
+// K = 1, 20 periods a dump from the wipe, then a RECFG to 100 periods a dump. The L5Q-like code
+// takes the RECFG at the secondary epoch. The E5aQ-like code takes it at the next code epoch,
+// because its secondary epoch comes only every 100 ms and the wait would add four minutes of
+// simulation. These run outside the suite (about 200 ms of signal each).
+class ppy_tb_test_sync_real extends ppy_tb_test_sync;
+  int length;
+  int secondary_slot;
+  bit secondary_epoch_recfg;
+
+  localparam int Period = 40_920;
+
+  function new(ppy_tb_env test_env, int secondary_length, int slot, bit at_secondary_epoch);
+    super.new(test_env);
+    length = secondary_length;
+    secondary_slot = slot;
+    secondary_epoch_recfg = at_secondary_epoch;
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return longint'(length + 150) * Period * 10 + 10_000_000;
+  endfunction
+
+  task automatic body();
+    bit code[];
+    bit overlay[];
+    bit [511:0] ack;
+    ppy_tb_signal signal;
+    longint unsigned start;
+    longint unsigned grid;
+    int channel = rng.below(env.num_channels);
+    int restart_index = length - 3 - rng.below(3);
+    setup_bands();
+    env.set_ctrl(0, 1);
+    random_code(code, 10230);
+    env.load_code(8, code);
+    random_code(overlay, length);
+    env.load_secondary(secondary_slot, overlay);
+
+    // SYNC goes in 600 samples after epoch 4, so the restart takes epoch 5, placed three to
+    // five periods short of a secondary epoch to keep the wait for the wipe short
+    grid   = env.fe.core_time + 3000;
+    signal = sync_signal(code, overlay, grid, (restart_index - 5 + 10 * length) % length, 55.0);
+    env.fe.signals.push_back(signal);
+    env.track(channel, DescFixed, signal, 8, 2, 4, 1, 120, 0, 8, start);
+    while (env.fe.core_time < grid + 4 * Period + 600) @(posedge env.fe_vif.clk);
+    sync(channel, secondary_slot, length, 1, 20, 100, 0, 8, ACK_OK, ack,
+         $sformatf("SYNC of %0d bits, K 1, then tcoh 20", length));
+    wait_swaps(channel, 1, clocks_for(2, Period));
+    wait_sync_record(channel, clocks_for(length + 2, Period));
+    wait_swaps(channel, 2, clocks_for(8, Period));
+    wait_wiped_dumps(channel, 1, clocks_for(20 + 2, Period));
+    check_sync_truth(channel, signal, length, 1, 0, 1, 20, Period);
+    env.note_settings(channel, 2, 4, 20);
+    env.check_lock(channel, 1, $sformatf("%0d-bit pilot at 20 ms", length));
+
+    // 100 periods a dump
+    recfg(channel, secondary_epoch_recfg, 2, 4, 100, 40, 0, 8, ACK_OK, ack,
+          "RECFG to tcoh 100 with the code wiped");
+    wait_swaps(channel, 3, clocks_for(secondary_epoch_recfg ? length + 1 : 2, Period));
+    if (env.swaps.exists(channel) && env.swaps[channel].size() >= 3) begin
+      bit [511:0] swap = env.swaps[channel][2];
+      longint unsigned swap_time = record_time(swap);
+      longint unsigned limit = env.cycle + clocks_for(101, Period);
+      if (secondary_epoch_recfg && index_at(signal, swap) != 0)
+        $error("channel %0d: RECFG swap at %0d, where the generator's secondary index is %0d",
+               channel, swap_time, index_at(signal, swap));
+      while (env.cycle < limit && last_dump_time(channel) <= swap_time) @(posedge env.core_vif.clk);
+      if (last_dump_time(channel) <= swap_time)
+        $error("channel %0d: no dump after the swap to 100 periods at %0d", channel, swap_time);
+      else begin
+        bit [511:0] d = env.dumps[channel][$];
+        if (record_time(d) != swap_time + 100 * Period)
+          $error("channel %0d: 100-period dump at %0d, expected %0d", channel, record_time(d),
+                 swap_time + 100 * Period);
+        if (!flag(d, FLAG_WIPED)) $error("channel %0d: 100-period dump is not wiped", channel);
+        env.note_settings(channel, 2, 4, 100);
+        env.check_lock(channel, 1, $sformatf("%0d-bit pilot at 100 ms", length));
+      end
+    end
+  endtask
+endclass
+
+// L1C pilot at its real length (10 ms periods) with the 1,800-bit secondary and K = 1 at high
+// C/N0, run to the wipe. While the job holds the spare regions, a long SYNC on a second channel
+// is rejected as BUSY at the start and again every 100 periods, and a short SYNC there is taken.
+// After the result a long SYNC is taken again. The job alone is 18 s of signal, far beyond the
+// suite and beyond a working day of simulation, so this test has its own target.
+class ppy_tb_test_sync_l1c_full extends ppy_tb_test_sync;
+  localparam int Period = 409_200;
+  localparam int Long = 1800;
+
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return longint'(Long + 20) * Period * 10 + 10_000_000;
+  endfunction
+
+  task automatic body();
+    bit codes[2][];
+    bit overlay[];
+    bit short_overlay[];
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    ppy_tb_signal signals[2];
+    longint unsigned start;
+    longint unsigned epoch;
+    longint unsigned restart;
+    int channels[2];
+    setup_bands();
+    env.set_ctrl(0, 1);
+    random_code(overlay, Long);
+    env.load_secondary(300, overlay);
+    random_code(short_overlay, 20);
+    env.load_secondary(40, short_overlay);
+    channels[0] = rng.below(env.num_channels);
+    channels[1] = (channels[0] + 1 + rng.below(env.num_channels - 1)) % env.num_channels;
+    epoch = env.fe.core_time + 8000;
+    foreach (codes[k]) begin
+      random_code(codes[k], 10230);
+      env.load_code(20 + 6 * k, codes[k]);
+      signals[k] = make_signal(codes[k], MOD_TMBOC, L1ChipRate, L1Carrier, 3.1e6,
+                               real'(rng.range(-3000, 3000)), 60.0, epoch + 64'(150_000 * k));
+      signals[k].secondary = k == 0 ? overlay : short_overlay;
+      signals[k].secondary_offset = rng.below(signals[k].secondary.size());
+      env.fe.signals.push_back(signals[k]);
+      env.track(channels[k], DescL1c, signals[k], 20 + 6 * k, 2, 4, 1, 80, 0, 4, start);
+    end
+    wait_dumps(channels[0], 2, clocks_for(3, Period));
+
+    sync(channels[0], 300, Long, 1, 2, 80, 0, 4, ACK_OK, ack, "L1C SYNC of 1,800 bits, K 1");
+    sync(channels[1], 300, Long, 1, 2, 80, 0, 4, ACK_BUSY, ack,
+         "second L1C SYNC of 1,800 bits while the first one runs");
+    wait_swaps(channels[0], 1, clocks_for(2, Period));
+    if (!env.swaps.exists(channels[0])) return;
+    restart = record_time(env.swaps[channels[0]][0]);
+
+    // The spare regions stay held through the job; a short job does not need them
+    sync(channels[1], 40, 20, 1, 2, 80, 0, 4, ACK_OK, ack, "short SYNC beside the long job");
+    for (int n = 100; n < Long; n += 100) begin
+      while (env.fe.core_time < restart + longint'(n) * Period) @(posedge env.fe_vif.clk);
+      if (env.syncs.exists(channels[0])) break;
+      args = '{default: 0};
+      args[0] = 32'(channels[1]);
+      env.command(OP_STOP, args, ACK_OK, ack, "STOP of the second channel");
+      env.track(channels[1], DescL1c, signals[1], 26, 2, 4, 1, 80, 0, 4, start);
+      wait_dumps(channels[1], env.dumps[channels[1]].size() + 1, clocks_for(3, Period));
+      sync(channels[1], 300, Long, 1, 2, 80, 0, 4, ACK_BUSY, ack,
+           $sformatf("long SYNC %0d periods into the long job", n));
+    end
+
+    // Result, wipe and the first wiped dump
+    wait_sync_record(channels[0], clocks_for(Long + 2, Period));
+    wait_swaps(channels[0], 2, clocks_for(Long + 2, Period));
+    wait_wiped_dumps(channels[0], 1, clocks_for(4, Period));
+    check_sync_truth(channels[0], signals[0], Long, 1, 0, 1, 2, Period);
+
+    // The spare regions are free again
+    args = '{default: 0};
+    args[0] = 32'(channels[1]);
+    env.command(OP_STOP, args, ACK_OK, ack, "STOP of the second channel");
+    env.track(channels[1], DescL1c, signals[1], 26, 2, 4, 1, 80, 0, 4, start);
+    wait_dumps(channels[1], env.dumps[channels[1]].size() + 1, clocks_for(3, Period));
+    sync(channels[1], 300, Long, 1, 2, 80, 0, 4, ACK_OK, ack, "long SYNC after the result");
+  endtask
+endclass
+
 // Returns the sync test of that name that the package does not list, or null
 function automatic ppy_tb_test make_sync_test(string name, ppy_tb_env env);
+  ppy_tb_test_sync_real sync_real;
+  ppy_tb_test_sync_l1c_full sync_l1c_full;
   case (name)
+    "sync_l5q_real": begin
+      sync_real = new(env, 20, 40, 1);
+      return sync_real;
+    end
+    "sync_e5aq_real": begin
+      sync_real = new(env, 100, 100, 0);
+      return sync_real;
+    end
+    "sync_l1c_full": begin
+      sync_l1c_full = new(env);
+      return sync_l1c_full;
+    end
     default: return null;
   endcase
 endfunction

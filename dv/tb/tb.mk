@@ -71,3 +71,14 @@ load: $(TB_BUILD)/full/Vppy_tb_top
 	echo "load: max block clocks $$largest of 10,240 (budget 7,000)"; \
 	[ $$largest -gt $(LOAD_BUDGET) ] && { echo "load: over budget"; status=1; }; \
 	exit $$status
+
+# Tests too long for the suite: tb-long-<test> for every test in the long list
+TB_LONG_CASES := dv/tests/cases/tb_long_tests.txt
+TB_LONG_TESTS := $(shell awk '!/^\#/ && NF {print $$1}' $(TB_LONG_CASES))
+tb_long_field = $(shell awk -v n=$(1) '$$1 == n {print $$$(2)}' $(TB_LONG_CASES))
+tb_long_plusargs = $(shell awk -v n=$(1) '$$1 == n {for (k = 4; k <= NF; k++) printf "%s ", $$k}' $(TB_LONG_CASES))
+
+.PHONY: $(addprefix tb-long-,$(TB_LONG_TESTS))
+$(addprefix tb-long-,$(TB_LONG_TESTS)): tb-long-%: $(TB_BUILD)/$$(call tb_long_field,$$*,2)/Vppy_tb_top
+	$(TB_BUILD)/$(call tb_long_field,$*,2)/Vppy_tb_top +seed=$(call tb_long_field,$*,3) \
+	  +verilator+seed+$(call tb_long_field,$*,3) +verilator+rand+reset+2 $(call tb_long_plusargs,$*)
