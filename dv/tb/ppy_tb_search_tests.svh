@@ -1569,9 +1569,8 @@ class ppy_tb_test_acq_fields extends ppy_tb_search_test;
   endtask
 endclass
 
-// Handoff at 1 sample a chip with the signal 0.3 chip into a chip at S0. The lane whose replica
-// chips match the snapshot best starts 0.3 chip before the signal, and the handoff moves it back
-// another half snapshot sample, so the handoff lands about 0.8 chip early.
+// Handoff at 1 sample a chip with the signal 0.3 chip into a chip at S0, where the best lane
+// alone is 0.3 chip off and the code refinement has to move it towards the signal
 class ppy_tb_test_acq_handoff_spc1 extends ppy_tb_search_test;
   function new(ppy_tb_env test_env);
     super.new(test_env);
