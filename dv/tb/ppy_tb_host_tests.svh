@@ -261,9 +261,9 @@ class ppy_tb_test_host_decode extends ppy_tb_host_test;
   endtask
 endclass
 
-// A read and a write of one RW register handed over together. Where the read's handshake falls
-// in the clock of the write's last handshake, the read returns the written value; a read
-// accepted earlier returns the old value and one accepted later the new.
+// A read and a write of one RW register handed over together or up to two clocks apart. Where
+// the read's handshake falls in the clock of the write's last handshake, the read returns the
+// written value; a read accepted earlier returns the old value and one accepted later the new.
 class ppy_tb_test_host_same_clock extends ppy_tb_host_test;
   function new(ppy_tb_env test_env);
     super.new(test_env);
@@ -273,6 +273,7 @@ class ppy_tb_test_host_same_clock extends ppy_tb_host_test;
     bit [15:0] registers[] = '{RegRingWatermark, RegCmdArg0, RegCmdArg0 + 16'd8, RegBocMaskLo,
                                RegCodeDataLo};
     int same = 0;
+    int earlier = 0;
     int trials = 200;
     setup_bands();
     env.axil.write_lock.get(1);
@@ -284,10 +285,11 @@ class ppy_tb_test_host_same_clock extends ppy_tb_host_test;
       bit [31:0] new_value = {16'(rng.below(65536)), 16'(rng.below(65536))};
       bit [31:0] read_value;
       bit [31:0] expected;
-      longint unsigned clock;
-      longint unsigned write_clock;
-      longint unsigned read_clock;
+      int clock;
+      int write_clock;
+      int read_clock;
       bit aw_done, w_done, b_done, r_done;
+      int skew;
       int unsigned mirrored;
       clock = 0;
       write_clock = 0;
@@ -299,21 +301,30 @@ class ppy_tb_test_host_same_clock extends ppy_tb_host_test;
       void'(env.model.mirrored_read(addr, mirrored));
       old_value = mirrored;
 
+      // Half the pairs start together, the rest with the read up to two clocks early or late
+      skew = rng.percent(50) ? 0 : rng.range(-2, 2);
       @(posedge port.clk);
-      port.awaddr  <= addr;
-      port.awprot  <= '0;
-      port.awvalid <= 1;
-      port.wdata   <= new_value;
-      port.wstrb   <= 4'hf;
-      port.wvalid  <= 1;
-      port.bready  <= 1;
-      port.araddr  <= addr;
-      port.arprot  <= '0;
-      port.arvalid <= 1;
-      port.rready  <= 1;
+      port.awaddr <= addr;
+      port.awprot <= '0;
+      port.wdata  <= new_value;
+      port.wstrb  <= 4'hf;
+      port.bready <= 1;
+      port.araddr <= addr;
+      port.arprot <= '0;
+      port.rready <= 1;
+      if (skew >= 0) begin
+        port.awvalid <= 1;
+        port.wvalid  <= 1;
+      end
+      if (skew <= 0) port.arvalid <= 1;
       while (!(b_done && r_done) && clock < 200) begin
         @(posedge port.clk);
         clock++;
+        if (skew < 0 && clock == -skew) begin
+          port.awvalid <= 1;
+          port.wvalid  <= 1;
+        end
+        if (skew > 0 && clock == skew) port.arvalid <= 1;
         if (port.awvalid && port.awready) begin
           aw_done = 1;
           port.awvalid <= 0;
@@ -345,12 +356,15 @@ class ppy_tb_test_host_same_clock extends ppy_tb_host_test;
       port.bready  <= 0;
       port.rready  <= 0;
       if (!(b_done && r_done)) begin
-        $error("trial %0d: write or read of %h never finished", trial, addr);
+        $error("trial %0d: write or read of %h with the read %0d clocks after the write never finished: AW %0b W %0b B %0b R %0b, awready %0b wready %0b bvalid %0b arready %0b rvalid %0b",
+               trial, addr, skew, aw_done, w_done, b_done, r_done, port.awready, port.wready,
+               port.bvalid, port.arready, port.rvalid);
         break;
       end
       env.model.write_register(32'(addr), new_value);
       expected = read_clock < write_clock ? old_value : new_value;
       if (read_clock == write_clock) same++;
+      if (read_clock < write_clock) earlier++;
       if (read_value != expected)
         $error("%h: read accepted in clock %0d, write in clock %0d, read %h, expected %h (old %h)",
                addr, read_clock, write_clock, read_value, expected, old_value);
@@ -359,7 +373,8 @@ class ppy_tb_test_host_same_clock extends ppy_tb_host_test;
     env.axil.read_lock.put(1);
     env.axil.write_lock.put(1);
     env.arg_cache_valid = 0;
-    $display("host: %0d of %0d read and write pairs handed over in the same clock", same, trials);
+    $display("host: %0d of %0d read and write pairs met in the same clock, %0d reads came first",
+             same, trials, earlier);
     if (same == 0) $error("no read met a write in the same clock");
     env.write_reg(RegRingWatermark, 0);
   endtask
