@@ -1,7 +1,6 @@
 // Top-level host port tests
 
 virtual class ppy_tb_host_test extends ppy_tb_test;
-  localparam int Period = 4092;
   localparam bit [15:0] RegSnapshotThreshold = 16'h0080;
 
   function new(ppy_tb_env test_env);
