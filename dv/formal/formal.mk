@@ -1,10 +1,16 @@
 # SymbiYosys proofs, target formal
 #
 # Each entry is a .sby file and, where it has tasks, one of them. A proof that
-# fails, errors or runs out of time fails the target.
+# fails, errors, stays undecided or runs out of time fails the target.
 
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
+
+# The record path proof runs on a copy of the package with a 2-deep record
+# FIFO and 2-beat bursts, so its bounded depth reaches a full FIFO and both
+# pointer wraps. The copy fails to build if either constant is not found.
+RECORD_PKG := $(abspath $(FORMAL_BUILD))/record_pkg/ppy_pkg.sv
+export RECORD_PKG
 FORMAL_PROOFS := \
   code_arbiter:three_clients \
   code_arbiter:four_clients \
@@ -18,32 +24,27 @@ FORMAL_PROOFS := \
   cmd_queue:reach \
   host_regs \
   ingress_fifo:pointers \
+  ingress_fifo:progress \
   ingress_fifo:samples \
-  ingress_fifo:reach
+  ingress_fifo:reach \
+  host_records:order \
+  host_records:payload \
+  host_records:reach \
+  sec_sync_pool:ownership \
+  sec_sync_pool:reach
 
 .PHONY: formal
-formal:
+$(RECORD_PKG): $(RTL)/common/ppy_pkg.sv
+	@mkdir -p $(@D)
+	sed -e 's/\(RECORD_FIFO_DEPTH = \)64;/\12;/' -e 's/\(BURST_BEATS = \)8;/\12;/' $< > $@
+	grep -q 'RECORD_FIFO_DEPTH = 2;' $@ && grep -q 'BURST_BEATS = 2;' $@ || { rm -f $@; false; }
+
+# Proofs run FORMAL_JOBS at a time, and the target fails unless every one passes
+FORMAL_JOBS ?= 2
+
+formal: $(RECORD_PKG)
 	@mkdir -p $(FORMAL_BUILD)
-	@status=0; \
-	for entry in $(FORMAL_PROOFS); do \
-	  file=$${entry%%:*}; task=$${entry#$$file}; task=$${task#:}; \
-	  name=$$file$${task:+_$$task}; work=$(abspath $(FORMAL_BUILD))/$$name; \
-	  ( cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f $$file.sby $$task \
-	      $$( [ -n "$$task" ] && echo --prefix $(abspath $(FORMAL_BUILD))/$$file || echo -d $$work ) ) \
-	    > $(FORMAL_BUILD)/$$name.log 2>&1; \
-	  result=$$(awk 'NR == 1 {print $$1}' $$work/status 2>/dev/null); \
-	  mode=$$(awk '$$1 == "mode" {print $$2}' $$work/config.sby 2>/dev/null); \
-	  depth=$$(awk '$$1 == "depth" {print $$2}' $$work/config.sby 2>/dev/null); \
-	  case "$$mode" in \
-	    bmc) kind="bounded, depth $$depth" ;; \
-	    cover) kind="covers reached, depth $$depth" ;; \
-	    *) kind="unbounded" ;; \
-	  esac; \
-	  if [ "$$result" = PASS ]; then \
-	    echo "formal: $$name PASS ($$kind)"; \
-	  else \
-	    echo "formal: $$name FAIL ($$kind, status $${result:-none}, log in $(FORMAL_BUILD)/$$name.log)"; \
-	    status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	@printf '%s\n' $(FORMAL_PROOFS) | FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) \
+	  xargs -P $(FORMAL_JOBS) -I{} bash dv/formal/run_proof.sh {} $(abspath $(FORMAL_BUILD)) | \
+	  tee $(FORMAL_BUILD)/results.txt
+	@test $$(grep -c ' PASS ' $(FORMAL_BUILD)/results.txt) -eq $(words $(FORMAL_PROOFS))

@@ -1,29 +1,38 @@
 # Ingress sample FIFO across fe_clk and core_clk, both clocks free (multiclock)
 # pointers: unbounded proof (k-induction) of no overflow, no underflow and the gap mark as written,
 # with either reset free to assert again at any time
-# samples: bounded check of order, contents and gap marks end to end, depth 18. A marked sample
-# first reaches the output at step 17 and a full FIFO first appears at step 20, so the full FIFO
-# rests on the pointers proof.
-# reach: covers of a full FIFO and of a gap-marked sample at the output, depth 30
+# progress: unbounded proof (PDR) that the oldest stored sample waits at most 4 core clocks
+# samples: bounded check of order, contents, gap marks and latency end to end, depth 24. A marked
+# sample first reaches the output at step 17, a full FIFO first appears at step 20 and the ninth
+# sample is written back into slot 0 at step 22. That sample leaves at step 31 and the whole
+# pointer wraps after 16 writes, both beyond this depth, so they rest on the pointers proof.
+# reach: covers of the longest wait (step 15), a gap-marked sample at the output, a full FIFO, the
+# ninth write and the ninth sample at the output (step 31), depth 32
 [tasks]
 pointers
+progress
 samples
 reach
 
 [options]
 pointers: mode prove
 pointers: depth 8
+progress: mode prove
 samples: mode bmc
-samples: depth 18
+samples: depth 24
 reach: mode cover
-reach: depth 30
+reach: depth 32
 multiclock on
 
 [engines]
-smtbmc yices
+pointers: smtbmc yices
+progress: abc pdr
+samples: smtbmc yices
+reach: smtbmc yices
 
 [script]
 pointers: read_slang -DSYNTHESIS -G CHECK_DATA=0 ppy_pkg.sv ppy_ingress_pkg.sv ppy_sync_cell.sv ppy_reset_sync.sv ppy_ingress_fifo.sv ppy_ingress_fifo_formal.sv --top ppy_ingress_fifo_formal
+progress: read_slang -DSYNTHESIS -G CHECK_DATA=0 -G CHECK_PROGRESS=1 ppy_pkg.sv ppy_ingress_pkg.sv ppy_sync_cell.sv ppy_reset_sync.sv ppy_ingress_fifo.sv ppy_ingress_fifo_formal.sv --top ppy_ingress_fifo_formal
 samples: read_slang -DSYNTHESIS -G CHECK_DATA=1 ppy_pkg.sv ppy_ingress_pkg.sv ppy_sync_cell.sv ppy_reset_sync.sv ppy_ingress_fifo.sv ppy_ingress_fifo_formal.sv --top ppy_ingress_fifo_formal
 reach: read_slang -DSYNTHESIS -G CHECK_DATA=1 ppy_pkg.sv ppy_ingress_pkg.sv ppy_sync_cell.sv ppy_reset_sync.sv ppy_ingress_fifo.sv ppy_ingress_fifo_formal.sv --top ppy_ingress_fifo_formal
 prep -top ppy_ingress_fifo_formal

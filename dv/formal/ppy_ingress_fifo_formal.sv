@@ -7,12 +7,15 @@
 // before it is written. The bounded check releases each reset once, follows
 // one stored sample, picked at a free time, and checks that the output with
 // its index carries its data and the gap bit that the samples dropped before
-// it call for.
+// it call for, within LATENCY_CLOCKS core clocks of its write. The progress
+// proof leaves both resets free and bounds the wait of the oldest stored
+// sample in core clocks.
 module ppy_ingress_fifo_formal
   import ppy_pkg::*;
   import ppy_ingress_pkg::*;
 #(
-    parameter bit CHECK_DATA = 1'b0
+    parameter bit CHECK_DATA = 1'b0,
+    parameter bit CHECK_PROGRESS = 1'b0
 ) (
     input logic                     fe_clk,
     input logic                     fe_rst_n,
@@ -176,12 +179,56 @@ module ppy_ingress_fifo_formal
   ingress_fifo_nothing_extra :
   assert property (@(posedge core_clk) !(CHECK_DATA && core_sample_valid) || in_flight != '0);
 
+  // Progress. The oldest stored sample waits at most PROGRESS_CLOCKS core
+  // clocks, through the pointer crossing and the read side's reset release.
+  // A write-side reset discards the stored samples and restarts the count.
+  localparam int PROGRESS_CLOCKS = 4;
+  localparam int LATENCY_CLOCKS = PROGRESS_CLOCKS + FIFO_DEPTH;
+
+  logic [3:0] waiting_q;
+
+  always_ff @(posedge core_clk or negedge u_fifo.write_rst_n) begin
+    if (!u_fifo.write_rst_n) waiting_q <= '0;
+    else if (u_fifo.write_bin == u_fifo.read_bin || u_fifo.read_en) waiting_q <= '0;
+    else if (waiting_q != '1) waiting_q <= waiting_q + 1'b1;
+  end
+
+  ingress_fifo_progress :
+  assert property (@(posedge core_clk) !CHECK_PROGRESS || waiting_q <= 4'(PROGRESS_CLOCKS));
+
+  // The followed sample leaves within LATENCY_CLOCKS core clocks of its write
+  logic [4:0] tracked_age_q;
+  logic       tracked_out_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      tracked_age_q <= '0;
+      tracked_out_q <= 1'b0;
+    end else begin
+      if (tracked_now) tracked_out_q <= 1'b1;
+      if (tracked_q && !tracked_out_q && !tracked_now && tracked_age_q != '1)
+        tracked_age_q <= tracked_age_q + 1'b1;
+    end
+  end
+
+  ingress_fifo_tracked_latency :
+  assert property (@(posedge core_clk) !CHECK_DATA || tracked_age_q <= 5'(LATENCY_CLOCKS));
+
   // Reachability of the checked cases
   ingress_fifo_reach_full :
   cover property (@(posedge fe_clk) stored && distance(write_bin, read_bin) == FIFO_DEPTH - 1);
 
   ingress_fifo_reach_tracked_gap :
   cover property (@(posedge core_clk) tracked_now && tracked_sample_q.gap);
+
+  ingress_fifo_reach_address_wrap :
+  cover property (@(posedge core_clk) tracked_now && tracked_index_q == INDEX_W'(FIFO_DEPTH));
+
+  ingress_fifo_reach_slot_reuse :
+  cover property (@(posedge fe_clk) stored && written_q == INDEX_W'(FIFO_DEPTH));
+
+  ingress_fifo_reach_longest_wait :
+  cover property (@(posedge core_clk) waiting_q == 4'(PROGRESS_CLOCKS));
 
   ingress_fifo_in_flight_bounded :
   assert property (@(posedge core_clk) !CHECK_DATA || in_flight <= INDEX_W'(FIFO_DEPTH + 1));

@@ -32,6 +32,8 @@ module ppy_host_checker
     input logic [AXI_DATA_W-1:0] m_axi_wdata,
     input logic                  m_axi_wlast,
     input logic                  m_axi_bready,
+    input logic                  m_axi_bvalid,
+    input logic [           1:0] m_axi_bresp,
 
     // Internal handshakes
     input logic                               regs_queue_push,
@@ -57,7 +59,15 @@ module ppy_host_checker
     input logic                               fifo_ack_record_ready,
     input logic [$clog2(RECORD_FIFO_DEPTH):0] fifo_level,
     input logic                               writer_fifo_release,
-    input logic [                        2:0] writer_outstanding
+    input logic [                        2:0] writer_outstanding,
+
+    // Record path
+    input logic [NUM_SOURCES-1:0] source_fifo_valid,
+    input logic [            2:0] writer_fifo_dropped,
+    input logic [      SEQ_W-1:0] fifo_regs_drop_count,
+    input logic [      SEQ_W-1:0] writer_regs_done,
+    input logic [ AXI_ADDR_W-1:6] regs_writer_base,
+    input logic [            4:0] regs_writer_size_log2
 );
 
   // Reset seen through a flop, which also keeps the checks off in the first
@@ -240,6 +250,73 @@ module ppy_host_checker
   a_one_record_per_ack :
   assert property (@(posedge core_clk) disable iff (in_reset_q)
       acks_in_former_q == int'(ack_fifo_record_valid));
+
+  // Record path. Every record taken from a source is stored or dropped and
+  // counted, each burst carries the next sequence number, and RING_DONE
+  // moves one record at a time on the OKAY of the burst at its ring slot.
+  localparam int SEQ_LSB = $bits(record_type_e) + 8 + GEN_W;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  logic             record_taken;
+  logic             record_dropped;
+  logic [SEQ_W-1:0] drops_q;
+  logic [SEQ_W-1:0] bursts_q;
+  logic             b_fire;
+  logic             b_okay;
+  logic [SEQ_W-1:0] responses_q;
+  logic [SEQ_W-1:0] ring_mask;
+  logic [SEQ_W-1:0] aw_slot;
+  logic [SEQ_W-1:0] slot_queue_q        [4];
+  logic [      2:0] slot_count_q;
+  logic [SEQ_W-1:0] done_q;
+  logic             done_step_allowed_q;
+
+  assign record_taken = |(source_fifo_valid & fifo_source_ready);
+  assign record_dropped = record_taken && fifo_level == ($clog2(
+      RECORD_FIFO_DEPTH
+  ) + 1)'(RECORD_FIFO_DEPTH);
+  assign b_fire = m_axi_bvalid && m_axi_bready;
+  assign b_okay = b_fire && m_axi_bresp != RESP_SLVERR && m_axi_bresp != RESP_DECERR;
+  assign ring_mask = (SEQ_W'(1) << regs_writer_size_log2) - 1'b1;
+  assign aw_slot = SEQ_W'(m_axi_awaddr[AXI_ADDR_W-1:6] - regs_writer_base) & ring_mask;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      drops_q <= '0;
+      bursts_q <= '0;
+      responses_q <= '0;
+      slot_count_q <= '0;
+      done_q <= '0;
+      done_step_allowed_q <= 1'b0;
+      for (int entry = 0; entry < 4; entry++) slot_queue_q[entry] <= '0;
+    end else begin
+      drops_q <= drops_q + SEQ_W'(writer_fifo_dropped) + SEQ_W'(record_dropped);
+      if (m_axi_wvalid && m_axi_wready && m_axi_wlast) bursts_q <= bursts_q + 1'b1;
+      if (b_fire) responses_q <= responses_q + 1'b1;
+      if (b_fire) begin
+        for (int entry = 0; entry < 3; entry++) slot_queue_q[entry] <= slot_queue_q[entry+1];
+      end
+      if (m_axi_awvalid && m_axi_awready) slot_queue_q[2'(slot_count_q-3'(b_fire))] <= aw_slot;
+      slot_count_q <= slot_count_q + 3'(m_axi_awvalid && m_axi_awready) - 3'(b_fire);
+      done_q <= writer_regs_done;
+      done_step_allowed_q <= b_okay && slot_queue_q[0] == (writer_regs_done & ring_mask);
+    end
+  end
+
+  a_records_drops_counted :
+  assert property (@(posedge core_clk) disable iff (in_reset_q) fifo_regs_drop_count == drops_q);
+
+  a_records_burst_in_order :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      m_axi_wvalid && m_axi_wready && beat_q == '0 |-> m_axi_wdata[SEQ_LSB+:SEQ_W] == bursts_q);
+
+  a_records_done_on_response :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      writer_regs_done != done_q |-> writer_regs_done == done_q + 1'b1 && done_step_allowed_q);
+
+  a_records_done_covers_responses :
+  assert property (@(posedge core_clk) disable iff (in_reset_q) writer_regs_done <= responses_q);
 
 endmodule
 // verilator lint_on UNUSEDSIGNAL

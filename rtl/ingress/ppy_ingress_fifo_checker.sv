@@ -95,6 +95,22 @@ module ppy_ingress_fifo_checker
   assert property (@(posedge fe_clk) disable iff (!write_rst_n)
       write_en && !unmarked_loss_q |-> pending_gap == gap_expected_q);
 
+  // Progress. The oldest stored sample waits at most PROGRESS_CLOCKS core
+  // clocks, through the pointer crossing and the read side's reset release.
+  // A write-side reset discards the stored samples and restarts the count.
+  localparam int PROGRESS_CLOCKS = 4;
+
+  logic [3:0] waiting_q;
+
+  always_ff @(posedge core_clk or negedge write_rst_n) begin
+    if (!write_rst_n) waiting_q <= '0;
+    else if (write_bin == read_bin || read_en) waiting_q <= '0;
+    else if (waiting_q != '1) waiting_q <= waiting_q + 1'b1;
+  end
+
+  fifo_progress :
+  assert property (@(posedge core_clk) waiting_q <= 4'(PROGRESS_CLOCKS));
+
 endmodule
 
 bind ppy_ingress_fifo ppy_ingress_fifo_checker u_fifo_checker (

@@ -2,7 +2,11 @@
 // verilator lint_off UNUSEDSIGNAL
 module ppy_sec_sync_checker
   import ppy_pkg::*;
-(
+#(
+    parameter  int NUM_CHANNELS    = 48,
+    localparam int POOL_ADDR_W     = $clog2((NUM_CHANNELS + 16) * 128),
+    localparam int CHANNEL_INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1
+) (
     input logic core_clk,
     input logic core_rst_n,
 
@@ -25,7 +29,17 @@ module ppy_sec_sync_checker
     input record_t                             sync_host_record,
     input logic                                sync_code_read_valid,
     input logic                                code_sync_read_ready,
-    input logic         [SECONDARY_ADDR_W-1:0] sync_code_read_addr
+    input logic         [SECONDARY_ADDR_W-1:0] sync_code_read_addr,
+
+    // Accumulation pool
+    input logic                           job_write,
+    input logic     [CHANNEL_INDEX_W-1:0] job_index,
+    input logic                           engine_done,
+    input logic                           op_complete,
+    input logic     [CHANNEL_INDEX_W-1:0] op_complete_channel,
+    input logic     [    POOL_ADDR_W-1:0] pool_addr,
+    input logic     [    POOL_ADDR_W-1:0] engine_pool_addr,
+    input channel_t                       engine_channel
 );
 
   logic in_reset_q;
@@ -84,5 +98,69 @@ module ppy_sec_sync_checker
   a_code_address_range :
   assert property (@(posedge core_clk) disable iff (in_reset_q)
       sync_code_read_valid |-> sync_code_read_addr < SECONDARY_ADDR_W'(SECONDARY_WORDS));
+
+  // Pool ownership. Channel c owns region c, and the spare regions above
+  // LONG_BASE are held by at most one live long job, freed on completion,
+  // STOP and TRK. A job lives from its SYNC until its result or its cancel.
+  // Writes of a replaced spare job land before the holder's first write, so
+  // they never reach the holder's sums.
+  localparam int REGION_W = 7;
+  localparam logic [POOL_ADDR_W-1:0] LONG_BASE = POOL_ADDR_W'(NUM_CHANNELS * 128);
+
+  logic write_spare;
+  logic holder_writes;
+  logic holder_wrote_q;
+  logic holder_cancelled_q;
+  logic live_long_q[NUM_CHANNELS];
+
+  assign write_spare = pool_addr >= LONG_BASE;
+  assign holder_writes = op_complete && write_spare && long_busy_q
+      && long_channel_q == channel_t'(op_complete_channel);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      holder_wrote_q <= 1'b0;
+      holder_cancelled_q <= 1'b0;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) live_long_q[channel] <= 1'b0;
+    end else begin
+      if (engine_done) live_long_q[CHANNEL_INDEX_W'(engine_channel)] <= 1'b0;
+      if (job_write) live_long_q[job_index] <= !mgr_sync_job.cancel && job_is_long;
+      if (job_write && !mgr_sync_job.cancel && job_is_long) holder_wrote_q <= 1'b0;
+      else if (holder_writes) holder_wrote_q <= 1'b1;
+      holder_cancelled_q <= job_write && mgr_sync_job.cancel && long_busy_q
+          && mgr_sync_job.channel == long_channel_q;
+    end
+  end
+
+  a_pool_write_own_region :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      op_complete && !write_spare |->
+      pool_addr[POOL_ADDR_W-1:REGION_W] == (POOL_ADDR_W - REGION_W)'(op_complete_channel));
+
+  a_pool_read_owned :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      engine_pool_read |->
+      (engine_pool_addr < LONG_BASE && engine_pool_addr[POOL_ADDR_W-1:REGION_W] ==
+       (POOL_ADDR_W - REGION_W)'(engine_channel)) ||
+      (engine_pool_addr >= LONG_BASE && long_busy_q && long_channel_q == engine_channel));
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
+    a_spare_one_holder :
+    assert property (@(posedge core_clk) disable iff (in_reset_q)
+        live_long_q[channel] |-> long_busy_q && long_channel_q == channel_t'(channel));
+  end
+
+  a_spare_held_by_live_job :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      long_busy_q |-> long_channel_q < channel_t'(NUM_CHANNELS) &&
+      live_long_q[CHANNEL_INDEX_W'(long_channel_q)]);
+
+  a_spare_freed_on_cancel :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      holder_cancelled_q |-> !long_busy_q);
+
+  a_spare_stale_writes_first :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      op_complete && write_spare && !holder_writes && long_busy_q |-> !holder_wrote_q);
 
 endmodule
