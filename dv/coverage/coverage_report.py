@@ -83,6 +83,8 @@ def main():
     parser.add_argument("--root", default="rtl")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--lowest", type=int, default=10)
+    parser.add_argument("--target-known", action="store_true",
+                        help="a figure below the target is a listed known issue")
     args = parser.parse_args()
 
     lines, branches = read_info(args.info)
@@ -204,13 +206,16 @@ def main():
     branch_figure = percent(branch_hit, branch_total)
     print(f"\ncoverage: lines {line_hit}/{line_total} {line_figure:.1f}%, "
           f"branches {branch_hit}/{branch_total} {branch_figure:.1f}% (target {args.target:.0f}%)")
+    below = []
     if line_figure < args.target:
-        failures.append(f"coverage: line coverage {line_figure:.1f}% is below {args.target:.0f}%")
+        below.append(f"coverage: line coverage {line_figure:.1f}% is below {args.target:.0f}%")
     if branch_figure < args.target:
-        failures.append(f"coverage: branch coverage {branch_figure:.1f}% is below {args.target:.0f}%")
+        below.append(f"coverage: branch coverage {branch_figure:.1f}% is below {args.target:.0f}%")
     for failure in failures:
         print(failure)
-    return 1 if failures else 0
+    for line in below:
+        print(line + (" (known issue)" if args.target_known else ""))
+    return 1 if failures or (below and not args.target_known) else 0
 
 
 if __name__ == "__main__":

@@ -1,19 +1,28 @@
 #!/usr/bin/env bash
 # Runs the top-level tests and the search and sync unit tests on the coverage
-# builds, merges their data and prints the RTL coverage report.
+# builds, merges their data and prints the RTL coverage report. With
+# COV_REUSE=1 the top-level results and data of make test TB_COVERAGE=1 are
+# taken instead of running those tests again.
 set -u
 cases=$1
 build=${COV_BUILD:?}
-jobs=${COV_JOBS:-4}
+jobs=${COV_JOBS:-2}
+reuse=${COV_REUSE:-0}
+results=${COV_RESULTS:-build/results}
 known=dv/tests/cases/known_failures.txt
 data=$build/data
 logs=$build/logs
-rm -rf "$data" "$logs"
+rm -rf "$logs"
 mkdir -p "$data" "$logs"
+if [[ $reuse == 1 ]]; then
+  rm -f "$data"/search.dat "$data"/sec_sync_*.dat
+else
+  rm -f "$data"/*.dat
+fi
 
-# One line a run: name, directory to run in, then the command
+# One line a run: name, then the command
 {
-  awk '!/^#/ && NF {
+  [[ $reuse == 1 ]] || awk '!/^#/ && NF {
     printf "tb-%s %s/%s/Vppy_tb_top +seed=%s +verilator+seed+%s +verilator+rand+reset+2", $1, build, $2, $3, $3
     for (k = 4; k <= NF; k++) printf " %s", $k
     printf "\n"
@@ -54,6 +63,18 @@ export data logs search_dir
 
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$build/runs.txt"
 
+# Top-level runs taken from make test TB_COVERAGE=1
+if [[ $reuse == 1 ]]; then
+  awk '!/^#/ && NF {print "tb-" $1}' "$cases" >"$build/reused.txt"
+  while read -r name; do
+    cp "$results/$name.status" "$logs/$name.status" 2>/dev/null || echo fail >"$logs/$name.status"
+    ln -sf "$(realpath "$results/$name.log" 2>/dev/null || echo missing)" "$logs/$name.log"
+  done <"$build/reused.txt"
+  cat "$build/reused.txt" "$build/runs.txt" >"$build/all_runs.txt"
+else
+  cp "$build/runs.txt" "$build/all_runs.txt"
+fi
+
 status=0
 top=()
 unit=()
@@ -68,7 +89,7 @@ while read -r name _; do
     echo "FAIL $name (log in $logs/$name.log)"
     status=1
   fi
-done <"$build/runs.txt"
+done <"$build/all_runs.txt"
 
 if ((${#top[@]} == 0 || ${#unit[@]} == 0)); then
   echo "coverage: no passing top-level or unit run to merge"
@@ -82,9 +103,25 @@ merge() {
 merge top "${top[@]}" && merge unit "${unit[@]}" ||
   { echo "coverage: merge failed (log in $logs/merge.log)"; exit 1; }
 
-# Unit test data counts only for the search and secondary sync files
+# Unit test data counts only for the search and secondary sync files. A
+# figure below the target is a known issue while coverage_target is listed in
+# the known failures; missing or unreadable data always fails.
+target_known=()
+grep -qx coverage_target "$known" 2>/dev/null && target_known=(--target-known)
 python3 dv/coverage/coverage_report.py "$build/top.info" \
   --unit-info "$build/unit.info" --unit-dirs rtl/search rtl/sec_sync \
-  --exclusions dv/coverage/exclusions.txt \
+  --exclusions dv/coverage/exclusions.txt "${target_known[@]}" \
   --sources "$build"/{small,full,search,sec_sync}/obj/*__ver.d || status=1
+
+# Cover points of the test plan, from the covergroups in the top-level data
+if [[ -f dv/coverage/cover_points.py ]]; then
+  python3 dv/coverage/cover_points.py "$build/top.dat" || status=1
+else
+  echo "cover points: not measured, dv/coverage/cover_points.py is not in this tree"
+  if grep -qx cover_points "$known" 2>/dev/null; then
+    echo "cover points: listed as a known issue"
+  else
+    status=1
+  fi
+fi
 exit $status

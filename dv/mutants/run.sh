@@ -16,11 +16,28 @@ run_row() {
     echo "$id BROKEN: $file no longer holds the drawn line once"
     return
   fi
-  if ! make --no-print-directory RTL="$copy/rtl" BUILD="$copy/build" "$test-build" >"$copy/build.log" 2>&1; then
+  if ! make --no-print-directory RTL="$copy/rtl" BUILD="$copy/build" $MUTANT_MAKE_VARS "$test-build" >"$copy/build.log" 2>&1; then
     echo "$id BROKEN: the mutant does not build (not a kill)"
     return
   fi
-  timeout "${MUTANT_TIMEOUT:-900}" make --no-print-directory RTL="$copy/rtl" BUILD="$copy/build" "$test" >"$copy/test.log" 2>&1
+  # The first run of a test that runs several seeds or sizes goes alone
+  # first. A fault it catches is a kill by the named test, and a mutant that
+  # survives it gets the whole test.
+  local quick
+  quick=$(quick_vars "$test")
+  if [[ -n $quick ]]; then
+    timeout "${MUTANT_TIMEOUT:-900}" make --no-print-directory RTL="$copy/rtl" BUILD="$copy/build" \
+      $MUTANT_MAKE_VARS $quick "$test" >"$copy/test.log" 2>&1
+    status=$?
+    if [[ $status -ne 124 ]] && { [[ $status -ne 0 ]] ||
+      ! grep -Eq '^[A-Za-z]*:? *[1-9][0-9]* passed, 0 failed' "$copy/test.log" ||
+      grep -Eq 'passed, [1-9][0-9]* failed' "$copy/test.log"; }; then
+      echo "$id KILLED by $test (first run)"
+      rm -rf "$copy/rtl" "$copy/build"
+      return
+    fi
+  fi
+  timeout "${MUTANT_TIMEOUT:-900}" make --no-print-directory RTL="$copy/rtl" BUILD="$copy/build" $MUTANT_MAKE_VARS "$test" >"$copy/test.log" 2>&1
   status=$?
   if [[ $status -eq 124 ]]; then
     echo "$id TIMEOUT: wall-clock limit reached (not a kill)"
@@ -41,8 +58,21 @@ run_row() {
   fi
   rm -rf "$copy/rtl" "$copy/build"
 }
-export -f run_row
+# Make variables that narrow a test to its first run
+quick_vars() {
+  case $1 in
+    test-host) echo "HOST_SEEDS=1" ;;
+    test-chan-mgr) echo "CHAN_MGR_SEEDS=1 CHAN_MGR_FULL_SEEDS=" ;;
+    test-correlator) echo "CORRELATOR_RUNS=small:+seed=1" ;;
+    test-sec-sync) echo "SEC_SYNC_SEEDS=1" ;;
+  esac
+}
+export -f quick_vars run_row
 export work
+
+# Extra make variables for every build and test, such as the C++ optimization
+# levels of the Verilator builds (OPT_FAST, OPT_SLOW, OPT_GLOBAL)
+export MUTANT_MAKE_VARS=${MUTANT_MAKE_VARS:-}
 
 results=$work/results.txt
 grep -v '^#' "$table" | awk -F'\t' 'NF >= 8' |

@@ -21,7 +21,20 @@ TB_PARAMS_full := -GNUM_CHANNELS=48 -GNUM_LANES=512
 # Lint of the testbench itself is tb-lint; the block's lint is the project's lint target
 TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --timescale 1ns/1fs --x-initial unique --x-assign unique \
-  -Idv/tb --top-module ppy_tb_top -j $(TB_JOBS) -CFLAGS -O1
+  -Idv/tb --top-module ppy_tb_top -j $(TB_JOBS)
+
+# With TB_COVERAGE=1 the tests build and run on the coverage builds and each
+# run leaves its data in $(BUILD)/coverage/data for make coverage. The C++ is
+# left at Verilator's default levels there, because the coverage tables make
+# one very large constructor file that takes many minutes at -O1.
+TB_COVERAGE ?= 0
+ifeq ($(TB_COVERAGE),1)
+TB_BUILD = $(BUILD)/coverage
+TB_VFLAGS += --coverage-line --coverage-user
+tb_coverage_file = +verilator+coverage+file+$(BUILD)/coverage/data/tb-$(1).dat
+else
+TB_VFLAGS += -CFLAGS -O1
+endif
 
 $(TB_BUILD)/%/Vppy_tb_top: $(TB_SOURCES) $(TB_RTL_LISTS) $(wildcard $(RTL)/*/*.sv $(RTL)/*/*.f)
 	@mkdir -p $(@D)
@@ -40,8 +53,10 @@ tb-build: $(TB_BUILD)/small/Vppy_tb_top $(TB_BUILD)/full/Vppy_tb_top
 $(TB_BUILD_TARGETS): tb-%-build: $(TB_BUILD)/$$(call tb_field,$$*,2)/Vppy_tb_top
 
 $(addprefix tb-,$(TB_TESTS)): tb-%: tb-%-build
+	$(if $(call tb_coverage_file,$*),@mkdir -p $(BUILD)/coverage/data)
 	$(TB_BUILD)/$(call tb_field,$*,2)/Vppy_tb_top +seed=$(call tb_field,$*,3) \
-	  +verilator+seed+$(call tb_field,$*,3) +verilator+rand+reset+2 $(call tb_plusargs,$*)
+	  +verilator+seed+$(call tb_field,$*,3) +verilator+rand+reset+2 $(call tb_plusargs,$*) \
+	  $(call tb_coverage_file,$*)
 
 tb-suite: tb-build
 	@awk '!/^#/ && NF {print "tb-" $$1, "tb-" $$1}' $(TB_CASES) > $(TB_BUILD)/suite.txt
