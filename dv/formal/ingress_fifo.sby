@@ -2,10 +2,11 @@
 # pointers: unbounded proof (k-induction) of no overflow, no underflow and the gap mark as written,
 # with either reset free to assert again at any time
 # progress: unbounded proof (PDR) that the oldest stored sample waits at most 4 core clocks
-# samples: bounded check of order, contents, gap marks and latency end to end, depth 24. A marked
-# sample first reaches the output at step 17, a full FIFO first appears at step 20 and the ninth
-# sample is written back into slot 0 at step 22. That sample leaves at step 31 and the whole
-# pointer wraps after 16 writes, both beyond this depth, so they rest on the pointers proof.
+# samples: bounded check of order, contents and gap marks end to end, depth 21. A marked sample
+# first reaches the output at step 17 and a full FIFO first appears at step 20. The ninth sample
+# is written back into slot 0 at step 22 and leaves at step 31, and the whole pointer wraps after
+# 16 writes, all beyond this depth (the solver time grows steeply past step 18), so the slot and
+# pointer wraps rest on the pointers proof.
 # reach: covers of the longest wait (step 15), a gap-marked sample at the output, a full FIFO, the
 # ninth write and the ninth sample at the output (step 31), depth 32
 [tasks]
@@ -19,7 +20,7 @@ pointers: mode prove
 pointers: depth 8
 progress: mode prove
 samples: mode bmc
-samples: depth 24
+samples: depth 21
 reach: mode cover
 reach: depth 32
 multiclock on

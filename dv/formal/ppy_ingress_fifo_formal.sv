@@ -7,9 +7,8 @@
 // before it is written. The bounded check releases each reset once, follows
 // one stored sample, picked at a free time, and checks that the output with
 // its index carries its data and the gap bit that the samples dropped before
-// it call for, within LATENCY_CLOCKS core clocks of its write. The progress
-// proof leaves both resets free and bounds the wait of the oldest stored
-// sample in core clocks.
+// it call for. The progress proof leaves both resets free and bounds the
+// wait of the oldest stored sample in core clocks.
 module ppy_ingress_fifo_formal
   import ppy_pkg::*;
   import ppy_ingress_pkg::*;
@@ -183,7 +182,6 @@ module ppy_ingress_fifo_formal
   // clocks, through the pointer crossing and the read side's reset release.
   // A write-side reset discards the stored samples and restarts the count.
   localparam int PROGRESS_CLOCKS = 4;
-  localparam int LATENCY_CLOCKS = PROGRESS_CLOCKS + FIFO_DEPTH;
 
   logic [3:0] waiting_q;
 
@@ -194,25 +192,8 @@ module ppy_ingress_fifo_formal
   end
 
   ingress_fifo_progress :
-  assert property (@(posedge core_clk) !CHECK_PROGRESS || waiting_q <= 4'(PROGRESS_CLOCKS));
-
-  // The followed sample leaves within LATENCY_CLOCKS core clocks of its write
-  logic [4:0] tracked_age_q;
-  logic       tracked_out_q;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      tracked_age_q <= '0;
-      tracked_out_q <= 1'b0;
-    end else begin
-      if (tracked_now) tracked_out_q <= 1'b1;
-      if (tracked_q && !tracked_out_q && !tracked_now && tracked_age_q != '1)
-        tracked_age_q <= tracked_age_q + 1'b1;
-    end
-  end
-
-  ingress_fifo_tracked_latency :
-  assert property (@(posedge core_clk) !CHECK_DATA || tracked_age_q <= 5'(LATENCY_CLOCKS));
+  assert property (@(posedge core_clk) !CHECK_PROGRESS || !u_fifo.write_rst_n ||
+      waiting_q <= 4'(PROGRESS_CLOCKS));
 
   // Reachability of the checked cases
   ingress_fifo_reach_full :

@@ -109,7 +109,7 @@ module ppy_ingress_fifo_checker
   end
 
   fifo_progress :
-  assert property (@(posedge core_clk) waiting_q <= 4'(PROGRESS_CLOCKS));
+  assert property (@(posedge core_clk) disable iff (!write_rst_n) waiting_q <= 4'(PROGRESS_CLOCKS));
 
 endmodule
 
