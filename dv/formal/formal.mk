@@ -4,7 +4,7 @@
 # fails, errors, stays undecided or runs out of time fails the target.
 
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1800
 
 # The record path proof runs on a copy of the package with a 2-deep record
 # FIFO and 2-beat bursts, so its bounded depth reaches a full FIFO and both

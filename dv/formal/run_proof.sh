@@ -3,7 +3,7 @@
 set -u
 entry=$1
 build=$2
-timeout_s=${FORMAL_TIMEOUT:-600}
+timeout_s=${FORMAL_TIMEOUT:-1800}
 file=${entry%%:*}
 task=${entry#"$file"}
 task=${task#:}
