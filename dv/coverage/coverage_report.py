@@ -83,8 +83,6 @@ def main():
     parser.add_argument("--root", default="rtl")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--lowest", type=int, default=10)
-    parser.add_argument("--target-known", action="store_true",
-                        help="a figure below the target is a listed known issue")
     args = parser.parse_args()
 
     lines, branches = read_info(args.info)
@@ -206,16 +204,13 @@ def main():
     branch_figure = percent(branch_hit, branch_total)
     print(f"\ncoverage: lines {line_hit}/{line_total} {line_figure:.1f}%, "
           f"branches {branch_hit}/{branch_total} {branch_figure:.1f}% (target {args.target:.0f}%)")
-    below = []
     if line_figure < args.target:
-        below.append(f"coverage: line coverage {line_figure:.1f}% is below {args.target:.0f}%")
+        failures.append(f"coverage: line coverage {line_figure:.1f}% is below {args.target:.0f}%")
     if branch_figure < args.target:
-        below.append(f"coverage: branch coverage {branch_figure:.1f}% is below {args.target:.0f}%")
+        failures.append(f"coverage: branch coverage {branch_figure:.1f}% is below {args.target:.0f}%")
     for failure in failures:
         print(failure)
-    for line in below:
-        print(line + (" (known issue)" if args.target_known else ""))
-    return 1 if failures or (below and not args.target_known) else 0
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":

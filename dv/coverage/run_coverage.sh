@@ -103,14 +103,10 @@ merge() {
 merge top "${top[@]}" && merge unit "${unit[@]}" ||
   { echo "coverage: merge failed (log in $logs/merge.log)"; exit 1; }
 
-# Unit test data counts only for the search and secondary sync files. A
-# figure below the target is a known issue while coverage_target is listed in
-# the known failures; missing or unreadable data always fails.
-target_known=()
-grep -qx coverage_target "$known" 2>/dev/null && target_known=(--target-known)
+# Unit test data counts only for the search and secondary sync files
 python3 dv/coverage/coverage_report.py "$build/top.info" \
   --unit-info "$build/unit.info" --unit-dirs rtl/search rtl/sec_sync \
-  --exclusions dv/coverage/exclusions.txt "${target_known[@]}" \
+  --exclusions dv/coverage/exclusions.txt \
   --sources "$build"/{small,full,search,sec_sync}/obj/*__ver.d || status=1
 
 # Cover points of the test plan, from the covergroups in the top-level data
