@@ -7,12 +7,14 @@
 // before it is written. The bounded check releases each reset once, follows
 // one stored sample, picked at a free time, and checks that the output with
 // its index carries its data and the gap bit that the samples dropped before
-// it call for.
+// it call for. The progress proof leaves both resets free and bounds the
+// wait of the oldest stored sample in core clocks.
 module ppy_ingress_fifo_formal
   import ppy_pkg::*;
   import ppy_ingress_pkg::*;
 #(
-    parameter bit CHECK_DATA = 1'b0
+    parameter bit CHECK_DATA = 1'b0,
+    parameter bit CHECK_PROGRESS = 1'b0
 ) (
     input logic                     fe_clk,
     input logic                     fe_rst_n,
@@ -176,12 +178,38 @@ module ppy_ingress_fifo_formal
   ingress_fifo_nothing_extra :
   assert property (@(posedge core_clk) !(CHECK_DATA && core_sample_valid) || in_flight != '0);
 
+  // Progress. The oldest stored sample waits at most PROGRESS_CLOCKS core
+  // clocks, through the pointer crossing and the read side's reset release.
+  // A write-side reset discards the stored samples and restarts the count.
+  localparam int PROGRESS_CLOCKS = 4;
+
+  logic [3:0] waiting_q;
+
+  always_ff @(posedge core_clk or negedge u_fifo.write_rst_n) begin
+    if (!u_fifo.write_rst_n) waiting_q <= '0;
+    else if (u_fifo.write_bin == u_fifo.read_bin || u_fifo.read_en) waiting_q <= '0;
+    else if (waiting_q != '1) waiting_q <= waiting_q + 1'b1;
+  end
+
+  ingress_fifo_progress :
+  assert property (@(posedge core_clk) !CHECK_PROGRESS || !u_fifo.write_rst_n ||
+      waiting_q <= 4'(PROGRESS_CLOCKS));
+
   // Reachability of the checked cases
   ingress_fifo_reach_full :
   cover property (@(posedge fe_clk) stored && distance(write_bin, read_bin) == FIFO_DEPTH - 1);
 
   ingress_fifo_reach_tracked_gap :
   cover property (@(posedge core_clk) tracked_now && tracked_sample_q.gap);
+
+  ingress_fifo_reach_address_wrap :
+  cover property (@(posedge core_clk) tracked_now && tracked_index_q == INDEX_W'(FIFO_DEPTH));
+
+  ingress_fifo_reach_slot_reuse :
+  cover property (@(posedge fe_clk) stored && written_q == INDEX_W'(FIFO_DEPTH));
+
+  ingress_fifo_reach_longest_wait :
+  cover property (@(posedge core_clk) waiting_q == 4'(PROGRESS_CLOCKS));
 
   ingress_fifo_in_flight_bounded :
   assert property (@(posedge core_clk) !CHECK_DATA || in_flight <= INDEX_W'(FIFO_DEPTH + 1));
