@@ -282,6 +282,17 @@ It runs in three steps, each at an epoch of the channel.
    epoch at index 0, as usual. The spacings are those in force when the wipe
    is written, so a spacing change made by RECFG during the sync stays.
 
+A slot streams one secondary code, the one in the active settings at the
+slot's start, so a swap can change the wipe and polarity in mid-slot but
+not which secondary code is wiped. No command sequence asks for that. RECFG
+keeps the active code, the restart leaves the code unwiped, and the wipe
+keeps the restart's slot and length. The correlator's checker asserts at
+every swap that a shadow with the code wiped has the active secondary slot
+and length (``a_wiped_swap_keeps_secondary``). The correlator unit test
+(``make test-correlator``) runs random restarts, wipes and
+reconfigurations of wiped channels through it, and the sync tests
+(``tb-sync_l5q``, ``tb-sync_dr4``) run it at the top level.
+
 SYNC carries no follow-on spacings, because ARG1 holds the secondary slot,
 length and K. Its acknowledgment carries the channel and the generation in
 force before the restart.

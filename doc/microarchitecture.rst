@@ -252,18 +252,25 @@ per table:
      - Primary table
      - Secondary table
    * - 1
-     - correlator streamers, the set being primed first
-     - correlator streamers, the set being primed first
+     - search reads, when offered
+     - sync reads, when offered
    * - 2
-     - search reads
-     - sync reads
+     - correlator streamers, the set being primed first
+     - correlator streamers, the set being primed first
    * - 3
      - host writes
      - host writes
 
-The primed set goes ahead of the running set because its deadline is the
-slot start, while the running set always has at least 15 clocks left for
-its next word. Secondary words at or above 1,536 are not accessed. A host
+The read ports' ready signals are registers, so neither the search nor the
+sync sees logic of the code memory in its handshake. A read port is offered
+its table (ready high) in the clock after one in which the correlator made
+no request on that table, and a read taken in that clock goes ahead of the
+correlator. A streamer request therefore waits one clock at most, at the
+start of a run of requests. The primed set goes ahead of the running set
+because its deadline is the slot start. It needs three words in the 9
+clocks from its prime, and the running set always has at least 15 clocks
+left for its next word, so the one-clock wait costs neither set its
+deadline. Secondary words at or above 1,536 are not accessed. A host
 write there is dropped, and a sync read there returns zero.
 
 Streamers
@@ -1444,6 +1451,42 @@ Signal names follow source_destination_meaning. All interfaces are on
 ``core_clk``. "Fixed" means the receiver cannot refuse, and the timing rule
 says what the sender guarantees instead.
 
+Every path between two units starts or ends at a register on the unit
+boundary, so the budgets of the two units add up to at most one period and
+each unit can be timed alone with its whole period. A unit drives its
+outputs from registers, readies included, and then the receiver may put any
+logic behind them. The outputs below are the exceptions. Each one is taken
+by its receiver straight into a register, with at most a load-enable
+multiplexer in front, so the logic on the receiving side stays out of the
+path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Driven by
+     - Receiver
+   * - ``code_search_read_data``, ``code_sync_read_data``
+     - the code table RAM's output select (the sync word forced to zero past the table)
+     - a word register of the search replica or of the sync engine
+   * - ``host_mgr_cmd_valid``, ``host_search_cmd_valid``
+     - a decode of the dispatcher state
+     - the command register of the channel manager or the search
+   * - ``mgr_host_cmd_ready``
+     - a decode of the executor state
+     - the dispatcher state register
+   * - ``mgr_host_record_valid``, ``mgr_host_record``
+     - the SWAP record FIFO's count and head entry
+     - the host record FIFO's grant and bank write
+   * - ``mgr_search_lookup_valid``
+     - a decode of the executor state and opcode
+     - the search result table's lookup register
+
+Inputs that reach a RAM address or a wide compare through logic must come
+from registers of the sender. These are the code table read requests of
+the search and the sync (valid and address), the host's table writes and
+the manager's slot struct read by the correlator.
+
 Ingress to correlator
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1457,7 +1500,7 @@ Ingress to correlator
    * - ``corr_ingress_read_en``, ``corr_ingress_read_buffer``, ``corr_ingress_read_addr``
      - read of one 64-bit word of a buffer
    * - ``ingress_corr_read_data``
-     - the word, one clock after the read
+     - the word, from a register two clocks after the read
 
 Flow control is fixed in both directions. The correlator must finish with a
 buffer within one block period, and it reads only the buffer announced
@@ -1527,7 +1570,8 @@ Correlator and channel manager
 
 Flow control is fixed. The manager must not change the slot fields of a channel
 from its read to the end of its busy window. A swap report always falls
-inside the busy window.
+inside the busy window. The slot read and busy signals are registers of the
+correlator's schedule, and ``mgr_corr_slot`` is a register of the manager.
 
 Correlator to loops
 ~~~~~~~~~~~~~~~~~~~
@@ -1571,9 +1615,14 @@ Loops to channel manager
    * - ``loops_mgr_update_valid``, ``mgr_loops_update_ready``, ``loops_mgr_update``
      - ``nco_update_t``: carrier and code words, dump block, task, channel
 
-Flow control is valid and ready. The manager refuses an update only while
-its channel is protected or any TRK is landing. An update from a dump of
-block *b* must land before the channel's slot read of block *b* + 1.
+Flow control is valid and ready, and the ready is a register. The manager
+takes an update into a holding register whenever that register is empty,
+so it takes at most one update every second clock. The held update is
+written in the next clock unless its channel is protected or a TRK is
+landing, and then it waits. Its task number is compared when it is
+written. An update from a dump of block *b* must be written before the
+channel's slot read of block *b* + 1, so the loops must offer it at least
+two clocks before that read.
 
 Channel manager and sync
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1613,8 +1662,11 @@ Sync and search to code memory
      - the word, one clock after the accept
 
 Flow control is valid and ready, with ready meaning the grant. A request
-holds its address until granted. On each table the correlator goes
-first and host writes come last.
+holds its address until granted. Both readies are registers of the code
+memory, and the valids and addresses must be registers of the search and
+the sync, because they drive the table's address pins through the
+arbiter. The word comes from the RAM's output select, so the reader must
+take it into a register with at most a load-enable multiplexer in front.
 
 Host and channel manager
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1630,7 +1682,10 @@ Host and channel manager
      - ``ack_t``: one per command, with status, channel, generation, detail and start block
 
 Flow control is valid and ready. The manager holds one command at a time,
-and its acknowledgment does not wait on a new command.
+and its acknowledgment does not wait on a new command. The host's
+acknowledgment ready is a register. The host picks the acknowledgment to
+take a clock ahead, from the valids of the clock before, so a waiting
+acknowledgment must hold its valid and value until it is taken.
 
 Host and search
 ~~~~~~~~~~~~~~~
@@ -1700,7 +1755,8 @@ A record is a ``record_t`` of 512 bits, one ring slot. The source fills
 everything but the sequence number. Flow control is valid and ready, and a
 waiting record holds its value. The host takes a record in each clock it
 is granted, also when the FIFO is full (the record is then dropped and
-counted). No source is held up by a full ring.
+counted). No source is held up by a full ring. The grant is chosen a clock
+ahead, and each source's ready is a register.
 
 Host to code memory and to the units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1789,25 +1845,25 @@ come from the RTL structs, and tiling is rows × columns.
      - 48 × 131
      - 1 × 3 ``fakeregfile_64x64``
      - 8 × 131
-     - flops
+     - 1 × 3 ``fakeregfile_32x46``
    * - channel manager settings banks
      - 1R1W
      - 96 × 65
      - 1 × 2 ``fakeregfile_128x64``
      - 16 × 65
-     - flops
+     - 1 × 2 ``fakeregfile_32x46``
    * - channel manager NCO words
      - 1R1W
      - 48 × 64
-     - flops
+     - 1 ``fakeregfile_64x64``
      - 8 × 64
-     - flops
+     - 1 ``fakeregfile_64x64``
    * - channel manager follow-on settings
      - 1R1W
      - 48 × 55
-     - flops
+     - 1 ``fakeregfile_64x64``
      - 8 × 55
-     - flops
+     - 1 ``fakeregfile_64x64``
    * - sync accumulation pool
      - 1P
      - 8,192 × 19
@@ -1847,7 +1903,10 @@ come from the RTL structs, and tiling is rows × columns.
 
 The host record FIFO banks are built twice as deep as the FIFO needs. At 64
 words a bank would be exactly 4,096 bits, which is not above the limit, and
-the eight banks (32 kbit) would be flops. The snapshot is split into four
+the eight banks (32 kbit) would be flops. The four channel manager RAMs set
+the wrapper's ``SMALL_MACROS`` parameter, which maps a RAM to macros
+whatever its size, because each is read one entry a slot and its flops and
+read multiplexer cost more cells than the tiles. The snapshot is split into four
 banks so that no address or enable net of the RAM reaches more than 16
 macros. At the layout size the correlator context and the loops dump FIFO
 take more macros than at the product size, because 8-word RAMs of that

@@ -85,8 +85,9 @@ module ppy_chan_mgr
   start_entry_t                        stage;
   logic                                swap_write;
   logic                                swap_at_sec_epoch;
-  task_t                               update_task;
   logic                                update_write;
+  nco_update_t                         update_held;
+  logic                                update_release;
   task_t                               task_id            [NUM_CHANNELS];
   generation_t                         generation         [NUM_CHANNELS];
   sec_cfg_t                            sec_active         [NUM_CHANNELS];
@@ -172,7 +173,7 @@ module ppy_chan_mgr
               && cmd_write.channel == CHAN_W'(c))
           || (wipe_write_valid && wipe_write.channel == CHAN_W'(c))
           || (land_enable && stage.channel == CHAN_W'(c))
-          || (update_write && loops_mgr_update.channel == CHAN_W'(c));
+          || (update_write && update_held.channel == CHAN_W'(c));
     end
   end
 
@@ -227,7 +228,7 @@ module ppy_chan_mgr
       .cmd_write            (cmd_write),
       .land_enable          (land_enable),
       .stage                (stage),
-      .update               (loops_mgr_update),
+      .update               (update_held),
       .update_write         (update_write),
       .latch_write_mask     (latch_write_mask),
       .latch_block          (latch_block),
@@ -238,7 +239,6 @@ module ppy_chan_mgr
       .cmd_channel          (cmd_channel),
       .cmd_view             (cmd_view),
       .running_at_latch     (running_at_latch),
-      .update_task          (update_task),
       .swap_at_sec_epoch    (swap_at_sec_epoch),
       .task_id              (task_id),
       .generation           (generation),
@@ -259,7 +259,9 @@ module ppy_chan_mgr
       .loops_mgr_update_valid(loops_mgr_update_valid),
       .mgr_loops_update_ready(mgr_loops_update_ready),
       .loops_mgr_update      (loops_mgr_update),
-      .update_task           (update_task),
+      .update_held           (update_held),
+      .update_release        (update_release),
+      .task_id               (task_id),
       .update_match          (update_match),
       .update_write          (update_write),
       .protected_mask        (protected_mask),

@@ -45,7 +45,6 @@ module ppy_chan_mgr_store
     input  channel_t                       cmd_channel,
     output chan_view_t                     cmd_view,
     output logic        [NUM_CHANNELS-1:0] running_at_latch,
-    output task_t                          update_task,
     output logic                           swap_at_sec_epoch,
     output task_t                          task_id          [NUM_CHANNELS],
     output generation_t                    generation       [NUM_CHANNELS],
@@ -176,7 +175,6 @@ module ppy_chan_mgr_store
           generation: generation_q[cmd_index],
           task_id: task_q[cmd_index]
       };
-  assign update_task = task_q[update_index];
   assign swap_at_sec_epoch = shadow_at_sec_q[swap_index];
 
   always_comb begin
@@ -207,7 +205,8 @@ module ppy_chan_mgr_store
 
   ppy_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
-      .WIDTH($bits(task_entry_t))
+      .WIDTH($bits(task_entry_t)),
+      .SMALL_MACROS(1'b1)
   ) u_task_ram (
       .clk       (core_clk),
       .write_en  (task_write_en),
@@ -246,7 +245,8 @@ module ppy_chan_mgr_store
 
   ppy_ram_1r1w #(
       .DEPTH(BANK_DEPTH),
-      .WIDTH($bits(shadow_fields_t))
+      .WIDTH($bits(shadow_fields_t)),
+      .SMALL_MACROS(1'b1)
   ) u_bank_ram (
       .clk       (core_clk),
       .write_en  (bank_write_en),
@@ -271,7 +271,8 @@ module ppy_chan_mgr_store
 
   ppy_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
-      .WIDTH($bits(nco_words_t))
+      .WIDTH($bits(nco_words_t)),
+      .SMALL_MACROS(1'b1)
   ) u_nco_ram (
       .clk       (core_clk),
       .write_en  (nco_write_en),

@@ -220,7 +220,8 @@ module ppy_chan_mgr_sync
   // Follow-on tcoh and bandwidths, from the SYNC until the wipe
   ppy_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
-      .WIDTH($bits(loop_cfg_t))
+      .WIDTH($bits(loop_cfg_t)),
+      .SMALL_MACROS(1'b1)
   ) u_followon_ram (
       .clk       (core_clk),
       .write_en  (cmd_write.sync),

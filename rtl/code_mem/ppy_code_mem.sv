@@ -1,12 +1,13 @@
 // Code memory: primary and secondary code tables with the correlator's chip streams
 //
 // Each table is a one-port RAM shared by the correlator streamers, the search
-// read port, the sync read port and host writes, in that order of
-// priority. There are two streamer sets: a prime loads the idle set while the
+// read port, the sync read port and host writes. The correlator goes first
+// unless a read port was offered the table in this clock, and host writes
+// come last. There are two streamer sets: a prime loads the idle set while the
 // running slot streams from the other, and the group marked as a slot start
 // switches to it. Every group is looked up in the clock it arrives and its
-// replica leaves CODE_LATENCY clocks later, without stalls. No ready depends
-// on a valid in the same clock, and the host write ready is a register.
+// replica leaves CODE_LATENCY clocks later, without stalls. Every ready is
+// a register.
 module ppy_code_mem
   import ppy_pkg::*;
 (
@@ -51,12 +52,12 @@ module ppy_code_mem
 
   // Table clients in priority order
   localparam int PRIMARY_CLIENTS = 3;
-  localparam int PRIMARY_CORR = 0;
-  localparam int PRIMARY_SEARCH = 1;
+  localparam int PRIMARY_SEARCH = 0;
+  localparam int PRIMARY_CORR = 1;
   localparam int PRIMARY_HOST = 2;
   localparam int SECONDARY_CLIENTS = 3;
-  localparam int SECONDARY_CORR = 0;
-  localparam int SECONDARY_SYNC = 1;
+  localparam int SECONDARY_SYNC = 0;
+  localparam int SECONDARY_CORR = 1;
   localparam int SECONDARY_HOST = 2;
 
   typedef struct packed {
@@ -121,6 +122,8 @@ module ppy_code_mem
   logic                                                      sync_return_q;
   logic                                                      sync_zero_q;
   logic                                                      search_return_q;
+  logic                                                      search_ready_q;
+  logic                                                      sync_ready_q;
   logic                                                      host_write_done_q;
 
   // Ports stay closed until the first clock after reset.
@@ -274,7 +277,7 @@ module ppy_code_mem
   assign primary_corr_set = primary_set_request[!active_set_q] ? !active_set_q : active_set_q;
 
   assign primary_request[PRIMARY_CORR] = |primary_set_request;
-  assign primary_request[PRIMARY_SEARCH] = ports_open_q && search_code_read_valid;
+  assign primary_request[PRIMARY_SEARCH] = search_ready_q && search_code_read_valid;
   assign primary_request[PRIMARY_HOST] = ports_open_q && host_code_write_valid && !host_write_done_q &&
       !host_code_write.secondary;
 
@@ -313,7 +316,7 @@ module ppy_code_mem
   assign secondary_corr_set = secondary_set_request[!active_set_q] ? !active_set_q : active_set_q;
 
   assign secondary_request[SECONDARY_CORR] = |secondary_set_request;
-  assign secondary_request[SECONDARY_SYNC] = ports_open_q && sync_code_read_valid;
+  assign secondary_request[SECONDARY_SYNC] = sync_ready_q && sync_code_read_valid;
   assign secondary_request[SECONDARY_HOST] = ports_open_q && host_code_write_valid &&
       !host_write_done_q && host_code_write.secondary;
 
@@ -358,12 +361,24 @@ module ppy_code_mem
       .rdata(secondary_rdata)
   );
 
-  // Handshakes. A read port is ready whenever the correlator leaves its
-  // table free. A host write goes into the table in the clock it is granted
-  // and is acknowledged from a register in the next clock, so the write
-  // ready never waits on the read valids.
-  assign code_search_read_ready = ports_open_q && !primary_request[PRIMARY_CORR];
-  assign code_sync_read_ready   = ports_open_q && !secondary_request[SECONDARY_CORR];
+  // Handshakes. The read readies are registers so that no logic of ours sits
+  // in the other unit's handshake. A read port is offered its table in the
+  // clock after one in which the correlator left it free, and a read taken
+  // then goes ahead of the correlator, which delays a streamer fetch by one
+  // clock at most. A host write goes into the table in the clock it is
+  // granted and is acknowledged from a register in the next clock.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      search_ready_q <= 1'b0;
+      sync_ready_q   <= 1'b0;
+    end else begin
+      search_ready_q <= !primary_request[PRIMARY_CORR];
+      sync_ready_q   <= !secondary_request[SECONDARY_CORR];
+    end
+  end
+
+  assign code_search_read_ready = search_ready_q;
+  assign code_sync_read_ready   = sync_ready_q;
   assign code_host_write_ready  = host_write_done_q;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin

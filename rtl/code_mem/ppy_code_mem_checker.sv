@@ -82,15 +82,17 @@ module ppy_code_mem_checker
       (secondary_grant & ~secondary_request) == '0)
   else $error("secondary table granted without a request");
 
-  a_primary_correlator_first :
+  // Client 0 is the read port, offered the table only in the clock after
+  // one without a correlator request, and client 1 the correlator.
+  a_primary_correlator_waits_one :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      primary_request[0] |-> primary_grant[0])
-  else $error("correlator primary read delayed");
+      primary_request[1] && !primary_grant[1] |=> !primary_request[0])
+  else $error("correlator primary read delayed twice");
 
-  a_secondary_correlator_first :
+  a_secondary_correlator_waits_one :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      secondary_request[0] |-> secondary_grant[0])
-  else $error("correlator secondary read delayed");
+      secondary_request[1] && !secondary_grant[1] |=> !secondary_request[0])
+  else $error("correlator secondary read delayed twice");
 
   // Fixed priority, and a table never idles while a client waits
   for (genvar client = 1; client < PRIMARY_CLIENTS; client++) begin : g_primary_order

@@ -24,7 +24,8 @@ module ppy_code_streamer_checker #(
     input logic                                   read_grant
 );
 
-  localparam int MAX_REQUEST_WAIT = 4;
+  // Three fetches of the other set plus one clock given to a read port
+  localparam int MAX_REQUEST_WAIT = 5;
 
   logic [NUM_LOOKUPS-1:0] lookup_ok;
   logic                   move_ok;

@@ -3,10 +3,13 @@
 // Read data appears one clock after read_en and is only meaningful in that
 // clock. A read and a write of one address in one clock return the old word.
 // In synthesis a RAM of more than 4,096 bits is tiled from the ASAP7
-// fakeregfile macros, picked the same way as in ppy_ram_1p.
+// fakeregfile macros, picked the same way as in ppy_ram_1p. SMALL_MACROS
+// puts a smaller RAM in macros too, for one whose flops and read
+// multiplexer cost more than the tiles.
 module ppy_ram_1r1w #(
-    parameter  int DEPTH  = 128,
-    parameter  int WIDTH  = 64,
+    parameter int DEPTH = 128,
+    parameter int WIDTH = 64,
+    parameter bit SMALL_MACROS = 1'b0,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -59,7 +62,7 @@ module ppy_ram_1r1w #(
 `else
   localparam bit SYNTHESIS_BUILD = 1'b0;
 `endif
-  localparam bit USE_MACROS = SYNTHESIS_BUILD && (DEPTH * WIDTH > FLOP_LIMIT_BITS);
+  localparam bit USE_MACROS = SYNTHESIS_BUILD && (SMALL_MACROS || DEPTH * WIDTH > FLOP_LIMIT_BITS);
 
   if (!USE_MACROS) begin : g_flops
     logic [WIDTH-1:0] memory[DEPTH];

@@ -18,6 +18,7 @@ package ppy_corr_pkg;
   localparam int DATA_CLOCK = GROUP_OUT_CLOCK + CODE_LATENCY + TAP_LOOKAHEAD_GROUPS + 1;
   localparam int CARRIER_LOAD_CLOCK = DATA_CLOCK - 2;
   localparam int READ_START_CLOCK = DATA_CLOCK - 2;
+  localparam int FETCH_START_CLOCK = READ_START_CLOCK - 1;
   localparam int PARAM_LOAD_CLOCK = DATA_CLOCK - 1;
 
   // Epoch delay from the code group register to the tap-sign stage

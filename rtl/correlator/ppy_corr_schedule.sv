@@ -27,6 +27,8 @@ module ppy_corr_schedule
     output logic                       slot_valid,
     output logic     [SLOT_TIME_W-1:0] slot_time,
     output channel_t                   slot_channel,
+    output logic                       slot_first,
+    output logic                       slot_busy,
 
     output logic        corr_host_block_done,
     output logic [13:0] corr_host_block_clocks
@@ -34,10 +36,12 @@ module ppy_corr_schedule
 
   localparam channel_t LAST_CHANNEL = channel_t'(NUM_CHANNELS - 1);
   localparam logic [SLOT_TIME_W-1:0] LAST_SLOT_TIME = SLOT_TIME_W'(SLOT_CLOCKS - 1);
+  localparam logic [SLOT_TIME_W-1:0] BUSY_LAST_TIME = SLOT_TIME_W'(BUSY_LAST_CLOCK);
   localparam logic [13:0] MAX_CLOCKS = '1;
 
   logic        block_start;
   logic        slots_launch;
+  logic        slot_next_opens;
   logic        last_writeback;
   logic [13:0] block_clocks;
 
@@ -89,6 +93,21 @@ module ppy_corr_schedule
       end else begin
         slot_time <= slot_time + 1'b1;
       end
+    end
+  end
+
+  // Slot time 0 and the busy window as registers, because both go to the
+  // channel manager and straight into its slot read.
+  assign slot_next_opens = slots_launch ||
+      (slot_valid && slot_time == LAST_SLOT_TIME && slot_channel != LAST_CHANNEL);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      slot_first <= 1'b0;
+      slot_busy  <= 1'b0;
+    end else begin
+      slot_first <= slot_next_opens;
+      slot_busy  <= slot_next_opens || (slot_busy && slot_time != BUSY_LAST_TIME);
     end
   end
 

@@ -20,6 +20,8 @@ module ppy_corr_setup
     input logic                           slot_valid,
     input logic         [SLOT_TIME_W-1:0] slot_time,
     input channel_t                       slot_channel,
+    input logic                           slot_first,
+    input logic                           slot_busy,
     input block_index_t                   block_index,
     input logic                           block_gap,
 
@@ -68,9 +70,9 @@ module ppy_corr_setup
   assign slot_at_decide = slot_valid && slot_time == DECIDE_TIME;
 
   // Reads at slot time 0; the busy window lasts until the swap report is out
-  assign corr_mgr_slot_read = slot_valid && slot_time == '0;
+  assign corr_mgr_slot_read = slot_first;
   assign corr_mgr_slot_channel = slot_channel;
-  assign corr_mgr_slot_busy = slot_valid && slot_time <= SLOT_TIME_W'(BUSY_LAST_CLOCK);
+  assign corr_mgr_slot_busy = slot_busy;
   assign corr_mgr_slot_busy_channel = slot_channel;
   assign ctx_read_en = corr_mgr_slot_read;
   assign ctx_read_addr = CTX_ADDR_W'(slot_channel);

@@ -72,6 +72,8 @@ module ppy_correlator
   logic                          slot_valid;
   logic        [SLOT_TIME_W-1:0] slot_time;
   channel_t                      slot_channel;
+  logic                          slot_first;
+  logic                          slot_busy;
   logic                          writeback_valid;
 
   ppy_corr_schedule #(
@@ -90,6 +92,8 @@ module ppy_correlator
       .slot_valid              (slot_valid),
       .slot_time               (slot_time),
       .slot_channel            (slot_channel),
+      .slot_first              (slot_first),
+      .slot_busy               (slot_busy),
       .corr_host_block_done    (corr_host_block_done),
       .corr_host_block_clocks  (corr_host_block_clocks)
   );
@@ -127,6 +131,8 @@ module ppy_correlator
       .slot_valid                (slot_valid),
       .slot_time                 (slot_time),
       .slot_channel              (slot_channel),
+      .slot_first                (slot_first),
+      .slot_busy                 (slot_busy),
       .block_index               (block_current.index),
       .block_gap                 (block_current.gap),
       .corr_mgr_slot_read        (corr_mgr_slot_read),
@@ -174,8 +180,10 @@ module ppy_correlator
   end
 
   // Datapath stage strobes: read, wipe and select, sign, tree, accumulate
+  logic                     fetch_valid;
+  logic                     fetch_run;
+  logic [GROUP_INDEX_W-1:0] fetch_group;
   logic                     read_valid;
-  logic                     read_run;
   logic [GROUP_INDEX_W-1:0] read_group;
   logic                     select_valid;
   logic [GROUP_INDEX_W-1:0] select_group;
@@ -188,8 +196,10 @@ module ppy_correlator
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
+      fetch_valid <= 1'b0;
+      fetch_run <= 1'b0;
+      fetch_group <= '0;
       read_valid <= 1'b0;
-      read_run <= 1'b0;
       read_group <= '0;
       select_valid <= 1'b0;
       select_group <= '0;
@@ -200,14 +210,19 @@ module ppy_correlator
       accum_valid <= 1'b0;
       accum_group <= '0;
     end else begin
-      if (slot_valid && slot_time == SLOT_TIME_W'(READ_START_CLOCK)) begin
-        read_valid <= 1'b1;
-        read_run   <= setup.run;
-        read_group <= '0;
-      end else if (read_valid) begin
-        if (read_group == LAST_DATA_GROUP) read_valid <= 1'b0;
-        read_group <= read_group + 1'b1;
+      if (slot_valid && slot_time == SLOT_TIME_W'(FETCH_START_CLOCK)) begin
+        fetch_valid <= 1'b1;
+        fetch_run   <= setup.run;
+        fetch_group <= '0;
+      end else if (fetch_valid) begin
+        if (fetch_group == LAST_DATA_GROUP) begin
+          fetch_valid <= 1'b0;
+          fetch_run   <= 1'b0;
+        end
+        fetch_group <= fetch_group + 1'b1;
       end
+      read_valid   <= fetch_valid;
+      read_group   <= fetch_group;
       select_valid <= read_valid;
       select_group <= read_group;
       sign_valid   <= select_valid;
@@ -219,9 +234,11 @@ module ppy_correlator
     end
   end
 
-  assign corr_ingress_read_en = read_valid && read_run;
+  // Buffer words are fetched a clock ahead of the read stage, because the
+  // ingress registers each word before it leaves.
+  assign corr_ingress_read_en = fetch_run;
   assign corr_ingress_read_buffer = block_current.buffer;
-  assign corr_ingress_read_addr = read_group[BLOCK_WORD_ADDR_W-1:0];
+  assign corr_ingress_read_addr = fetch_group[BLOCK_WORD_ADDR_W-1:0];
 
   // Carrier NCO and wipe
   logic [SAMPLES_PER_WORD-1:0][TABLE_INDEX_W-1:0] phase_index;

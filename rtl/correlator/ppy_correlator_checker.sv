@@ -50,7 +50,12 @@ module ppy_correlator_checker
     // verilator lint_off UNUSEDSIGNAL
     input slot_setup_t                        params,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                               writeback_valid
+    input logic                               writeback_valid,
+
+    input logic                   slot_valid,
+    input logic [SLOT_TIME_W-1:0] slot_time,
+    input logic                   fetch_valid,
+    input logic                   corr_ingress_read_en
 );
 
   localparam channel_t LAST_CHANNEL = channel_t'(NUM_CHANNELS - 1);
@@ -63,6 +68,22 @@ module ppy_correlator_checker
     if (!core_rst_n) settle <= '0;
     else if (settle != '1) settle <= settle + 1'b1;
   end
+
+  // Registered port decodes
+  a_slot_read_at_time_zero :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      corr_mgr_slot_read == (slot_valid && slot_time == '0))
+  else $error("slot read register out of step with the slot time");
+
+  a_slot_busy_window :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      corr_mgr_slot_busy == (slot_valid && slot_time <= SLOT_TIME_W'(BUSY_LAST_CLOCK)))
+  else $error("busy register out of step with the slot time");
+
+  a_ingress_read_in_window :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      corr_ingress_read_en |-> fetch_valid)
+  else $error("ingress read outside the data groups");
 
   // Slot spacing
   logic [SLOT_TIME_W:0] since_read;
@@ -242,6 +263,21 @@ module ppy_correlator_checker
       swap_applied |-> epoch_sample == params.first_epoch_sample)
   else $error("swap applied away from the reported epoch");
 
+  // The code memory streams one secondary code a slot, the one primed from
+  // the active settings, so a swap may not bring in a wiped code of another
+  // slot or length. No command sequence can write such a shadow.
+  a_wiped_swap_keeps_secondary :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      swap_applied && params.shadow.code.sec_wipe |->
+      params.shadow.code.sec_slot == params.active.code.sec_slot &&
+      params.shadow.code.sec_len == params.active.code.sec_len)
+  else
+    $error("channel %0d: swap to a wiped secondary code of another slot or length", params.channel);
+
+  c_wiped_swap :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n)
+      swap_applied && params.active.code.sec_wipe && params.shadow.code.sec_wipe);
+
   logic unused_checker_inputs;
   assign unused_checker_inputs = ^corr_mgr_swap;
 
@@ -284,7 +320,11 @@ bind ppy_correlator ppy_correlator_checker #(
     .epoch_position            (epoch_position),
     .swap_applied              (swap_applied),
     .params                    (params),
-    .writeback_valid           (writeback_valid)
+    .writeback_valid           (writeback_valid),
+    .slot_valid                (slot_valid),
+    .slot_time                 (slot_time),
+    .fetch_valid               (fetch_valid),
+    .corr_ingress_read_en      (corr_ingress_read_en)
 );
 
 // verilator lint_on SYNCASYNCNET

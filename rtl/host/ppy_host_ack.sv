@@ -3,7 +3,8 @@
 // Turns acknowledgments from the channel manager, the search and the
 // dispatcher into ACK records. Waiting inputs are served round robin, and no
 // input waits on another, so a dispatcher held on a destination's command
-// port cannot block that destination's acknowledgments.
+// port cannot block that destination's acknowledgments. The input to serve
+// is picked a clock ahead, so every ready is a register.
 module ppy_host_ack
   import ppy_pkg::*;
 (
@@ -43,8 +44,13 @@ module ppy_host_ack
   logic                     load;
   logic    [NUM_INPUTS-1:0] waiting;
   logic    [NUM_INPUTS-1:0] take;
+  logic    [NUM_INPUTS-1:0] offer_q;
+  logic    [           1:0] offer_index_q;
+  logic    [NUM_INPUTS-1:0] candidates;
+  logic    [           1:0] rotation;
   logic    [           1:0] grant_index;
   logic                     grant_found;
+  logic                     record_valid_next;
   ack_t                     chosen;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -52,40 +58,54 @@ module ppy_host_ack
     else alive_q <= 1'b1;
   end
 
-  // A new acknowledgment is taken only into an empty record register, so the
-  // inputs' ready never depends on the record arbiter. Acknowledgments are a
-  // few per command, and one every second clock is enough.
-  assign load = alive_q && !record_valid_q;
+  // An input is offered the record register for the next clock when the
+  // register will be empty then. Acknowledgments are a few per command, and
+  // one every third clock is enough. A waiting input holds its valid, so
+  // the one offered is still waiting when the offer arrives.
   assign waiting[INPUT_MGR] = mgr_host_ack_valid;
   assign waiting[INPUT_SEARCH] = search_host_ack_valid;
   assign waiting[INPUT_DISPATCH] = dispatch_ack_valid;
+  assign take = offer_q & waiting;
+  assign load = take != '0;
+  assign record_valid_next = load || (record_valid_q && !fifo_ack_record_ready);
 
   // Round robin, starting after the last input served
+  assign candidates = waiting & ~take;
+  assign rotation = load ? offer_index_q : last_grant_q;
+
   always_comb begin
-    grant_index = last_grant_q;
+    grant_index = rotation;
     grant_found = 1'b0;
     for (int offset = 1; offset <= NUM_INPUTS; offset++) begin
       int candidate;
-      candidate = int'(last_grant_q) + offset;
+      candidate = int'(rotation) + offset;
       if (candidate >= NUM_INPUTS) candidate = candidate - NUM_INPUTS;
-      if (!grant_found && waiting[candidate]) begin
+      if (!grant_found && candidates[candidate]) begin
         grant_found = 1'b1;
         grant_index = 2'(candidate);
       end
     end
   end
 
-  always_comb begin
-    take = '0;
-    if (load && grant_found) take[grant_index] = 1'b1;
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      offer_q <= '0;
+      offer_index_q <= '0;
+    end else begin
+      offer_q <= '0;
+      if (alive_q && grant_found && !record_valid_next) begin
+        offer_q[grant_index] <= 1'b1;
+        offer_index_q <= grant_index;
+      end
+    end
   end
 
-  assign host_mgr_ack_ready = take[INPUT_MGR];
-  assign host_search_ack_ready = take[INPUT_SEARCH];
-  assign ack_dispatch_ready = take[INPUT_DISPATCH];
+  assign host_mgr_ack_ready = offer_q[INPUT_MGR];
+  assign host_search_ack_ready = offer_q[INPUT_SEARCH];
+  assign ack_dispatch_ready = offer_q[INPUT_DISPATCH];
 
   always_comb begin
-    case (grant_index)
+    case (offer_index_q)
       2'(INPUT_MGR): chosen = mgr_host_ack;
       2'(INPUT_SEARCH): chosen = search_host_ack;
       default: chosen = dispatch_ack;
@@ -100,9 +120,9 @@ module ppy_host_ack
       ack_regs_rejected <= 1'b0;
     end else begin
       ack_regs_rejected <= 1'b0;
-      if (take != '0) begin
+      if (load) begin
         record_valid_q <= 1'b1;
-        last_grant_q <= grant_index;
+        last_grant_q <= offer_index_q;
         record_q <= '0;
         record_q.rtype <= REC_ACK;
         record_q.channel <= 8'(chosen.channel);

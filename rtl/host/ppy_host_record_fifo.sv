@@ -2,7 +2,7 @@
 //
 // Sources are served round robin, one record a clock, and each record takes
 // the next sequence number as it is written. The grant is chosen a clock
-// ahead, so no source's ready depends on another source's valid. A record that finds the FIFO full
+// ahead, and each ready is a register holding this clock's offer. A record that finds the FIFO full
 // is accepted from its source and dropped. Drops are counted, and the first
 // free entry after a drop goes to an OVERFLOW record carrying the count, ahead
 // of any source. The FIFO is eight 64-bit banks, one per beat, so a record is
@@ -50,10 +50,11 @@ module ppy_host_record_fifo
     else alive_q <= 1'b1;
   end
 
-  logic [PTR_W-1:0] head_q;
-  logic [PTR_W-1:0] tail_q;
-  logic [  PTR_W:0] level_q;
-  logic             full;
+  logic [      PTR_W-1:0] head_q;
+  logic [      PTR_W-1:0] tail_q;
+  logic [        PTR_W:0] level_q;
+  logic                   full;
+  logic [NUM_SOURCES-1:0] ready_q;
 
   assign full = level_q == (PTR_W + 1)'(RECORD_FIFO_DEPTH);
 
@@ -111,10 +112,7 @@ module ppy_host_record_fifo
   assign drop_source = accept && full;
   assign store = store_source || insert_overflow;
 
-  always_comb begin
-    fifo_source_ready = '0;
-    if (offer) fifo_source_ready[grant_q] = 1'b1;
-  end
+  assign fifo_source_ready = ready_q;
 
   // Record written this clock
   record_t overflow_record;
@@ -174,6 +172,35 @@ module ppy_host_record_fifo
         2'b01:   level_q <= level_q - 1'b1;
         default: level_q <= level_q;
       endcase
+    end
+  end
+
+  // Readies for the next clock. They repeat the offer decode on next-state
+  // values, so a source's ready is a register and equals the offer above.
+  logic [PTR_W:0] level_next;
+  logic           overflow_nonzero_next;
+
+  always_comb begin
+    case ({
+      store, writer_fifo_release
+    })
+      2'b10:   level_next = level_q + 1'b1;
+      2'b01:   level_next = level_q - 1'b1;
+      default: level_next = level_q;
+    endcase
+    if (insert_overflow) overflow_nonzero_next = drops_now != '0;
+    else overflow_nonzero_next = overflow_pending_nonzero_q || drops_now != '0;
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= '0;
+      if (alive_q && grant_found &&
+          !(overflow_nonzero_next && level_next != (PTR_W + 1)'(RECORD_FIFO_DEPTH))) begin
+        ready_q[grant_index] <= 1'b1;
+      end
     end
   end
 

@@ -108,6 +108,7 @@ module ppy_ingress_blocks
   logic [BLOCK_WORD_ADDR_W-1:0] buffer_write_addr;
   logic [           WORD_W-1:0] buffer_read_data  [2];
   logic                         read_buffer_q;
+  logic                         read_issued_q;
 
   assign buffer_write_en   = sample_valid && word_last && !fe_reset;
   assign buffer_write_addr = sample_index[SAMPLE_INDEX_W-1-:BLOCK_WORD_ADDR_W];
@@ -127,11 +128,20 @@ module ppy_ingress_blocks
     );
   end
 
+  // The word leaves from a register, so the correlator's wipe arithmetic
+  // does not sit behind the buffer macros and their select.
   always_ff @(posedge core_clk) begin
     if (corr_ingress_read_en) read_buffer_q <= corr_ingress_read_buffer;
   end
 
-  assign ingress_corr_read_data = buffer_read_data[read_buffer_q];
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) read_issued_q <= 1'b0;
+    else read_issued_q <= corr_ingress_read_en;
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (read_issued_q) ingress_corr_read_data <= buffer_read_data[read_buffer_q];
+  end
 
   // Block announcement, one clock after the last word is written
   always_ff @(posedge core_clk or negedge core_rst_n) begin

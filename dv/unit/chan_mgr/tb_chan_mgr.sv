@@ -1026,11 +1026,14 @@ module tb_chan_mgr
           sync_wipes++;
         end
       end
-      if (loops_mgr_update_valid && mgr_loops_update_ready) begin
-        automatic int c = int'(loops_mgr_update.channel);
-        if (int'(loops_mgr_update.task_id) == model[c].task_id) begin
-          model[c].carrier_freq = loops_mgr_update.carrier_freq;
-          model[c].code_rate = loops_mgr_update.code_rate;
+      // The manager holds a taken update until its channel is free and
+      // matches the task number then.
+      if (dut.u_update.update_release) begin
+        automatic nco_update_t held = dut.u_update.update_held;
+        automatic int c = int'(held.channel);
+        if (int'(held.task_id) == model[c].task_id) begin
+          model[c].carrier_freq = held.carrier_freq;
+          model[c].code_rate = held.code_rate;
         end else begin
           model_drops++;
         end

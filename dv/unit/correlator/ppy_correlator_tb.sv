@@ -98,12 +98,16 @@ module ppy_correlator_tb;
         (cfg.sec_wipe & (secondary[int'(cfg.sec_slot)*SECONDARY_SLOT_BITS+int'(sec)] ^ cfg.sec_polarity));
   endfunction
 
-  // Block source: two buffers with one clock of read latency
-  logic [63:0] buffers[2][128];
+  // Block source: two buffers with two clocks of read latency
+  logic [63:0] buffers            [2][128];
+  logic [63:0] read_word;
+  logic        read_issued = 1'b0;
 
   always @(posedge core_clk) begin
     if (corr_ingress_read_en)
-      ingress_corr_read_data <= buffers[corr_ingress_read_buffer][corr_ingress_read_addr];
+      read_word <= buffers[corr_ingress_read_buffer][corr_ingress_read_addr];
+    read_issued <= corr_ingress_read_en;
+    if (read_issued) ingress_corr_read_data <= read_word;
   end
 
   // Fake channel manager, answering a slot read on the next clock

@@ -285,20 +285,25 @@ module ppy_ingress_tb;
   int                  reread_checked = 0;
   block_info_t         reader_info;
   sample_time_t        reader_time;
-  logic         [63:0] reader_words            [128];
+  logic         [63:0] reader_words             [128];
   int                  read_count = 0;
   bit                  read_pending = 1'b0;
   int                  pending_addr = 0;
+  bit                  read_pending_late = 1'b0;
+  int                  pending_addr_late = 0;
   int                  gap_pulses = 0;
 
   always @(negedge core_clk) begin
     if (search_gap) gap_pulses++;
 
-    if (read_pending) reader_words[pending_addr] = read_data;
+    // A word arrives two clocks after its read
+    if (read_pending_late) reader_words[pending_addr_late] = read_data;
+    read_pending_late = read_pending;
+    pending_addr_late = pending_addr;
     read_pending = 1'b0;
     read_en <= 1'b0;
 
-    if (reader_busy && read_count == 128) begin
+    if (reader_busy && read_count == 128 && !read_pending_late) begin
       reader_busy = 1'b0;
       if (!core_rst_n) begin
         // Resets are only applied while the reader is idle
