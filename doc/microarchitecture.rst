@@ -474,7 +474,10 @@ clock later, and each stage holds one 32-bit add.
 Datapath
 ~~~~~~~~
 
-The datapath takes one group of eight samples a clock through five stages:
+The datapath takes one group of eight samples a clock through five stages.
+The buffer word of a group is fetched one clock ahead of the read stage,
+because the ingress returns it from an output register two clocks after
+the fetch.
 
 .. list-table::
    :header-rows: 1
@@ -819,10 +822,10 @@ two of them meet on a RAM port or on one channel:
 A swap report updates the generation, copies the shadow secondary settings
 into the active ones and, except after a restart, flips the bank select.
 SWAP records wait in the 4-entry
-queue for the host. An NCO update is taken when its channel is not
-protected, and dropped (and counted) when its task number is no longer the
-channel's, so a late update cannot reach a re-tasked channel (design review,
-DR-8).
+queue for the host. An NCO update is taken into a holding register and
+written when its channel is not protected, and dropped (and counted) when
+its task number is no longer the channel's at that point, so a late update
+cannot reach a re-tasked channel (design review, DR-8).
 
 LATCH arms the latch fields of each running channel in the mask with the
 next block number. It writes channels as they leave protection and is
