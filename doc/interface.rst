@@ -100,6 +100,56 @@ a gap block, and the first dump of every channel produced in or after a gap
 block carries the ``GAP`` flag. After a core reset the first block is a gap
 block when samples were dropped while the core was in reset.
 
+Block schedule
+~~~~~~~~~~~~~~
+
+Every block runs the same fixed schedule on ``core_clk``. We count clocks
+from clock 0, the clock in which the ingress takes the block's last sample
+(sample time 1,024\ *b* + 1,023) from its FIFO. The delay from that
+sample's ``fe_clk`` edge to clock 0 depends on the phase of the two clocks
+and on the FIFO's fill, so it is not fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Clock
+   * - block *b* announced to the correlator
+     - 1
+   * - the channel manager sees block *b* start
+     - 2
+   * - slot *c* starts with the read of channel *c* (slot time 0)
+     - 3 + 136\ *c*
+   * - channel *c* held (no command, wipe or update written)
+     - 3 + 136\ *c* to 3 + 136\ *c* + 15
+   * - swap report of channel *c* presented to the manager
+     - 3 + 136\ *c* + 15
+   * - first clock whose command checks see that swap
+     - 3 + 136\ *c* + 16
+
+The channel-state checks of a command (``BAD_STATE``, ``SYNC_TCOH``,
+``NOT_WIPED``, ``BUSY``, ``OK_REPLACED``) and its effect on the channel are
+made together in one clock, the manager's commit clock. That clock never
+falls in the held window of the command's channel, so a command committed
+in clock 3 + 136\ *c* + 16 or later of block *b* sees any swap of that
+block, and one committed earlier sees none. A RECFG also does not commit
+in a clock in which a TRK lands, and STOP and TRK wait while a sync cancel
+is still to be sent. A sync result is taken in the clock it is presented,
+and a RECFG or SYNC of that channel committed from the next clock on is
+``BUSY`` until the wipe swap. The wipe shadow is written at the earliest
+two clocks after the result and never in the held window.
+
+Before the commit a command passes the host's queue and dispatcher, which
+makes the checks that need no channel state (``BAD_OPCODE``,
+``BAD_CHANNEL``, ``BAD_DESCRIPTOR``) and acknowledges a command that fails
+them itself. The delay from the CMD_PUSH write response to the commit
+depends on the commands ahead in the queue, on the manager's check stages
+(four clocks, and the TRK arithmetic for a TRK) and on the held window, so
+it is bounded only by them. The ACK record carries the sample time of the
+next sample to enter the core in the clock the host takes the
+acknowledgment into its record register. That is at least two clocks after
+the commit clock, and later when other acknowledgments are waiting.
+
 Tracking channels
 -----------------
 
