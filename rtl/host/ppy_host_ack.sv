@@ -37,7 +37,6 @@ module ppy_host_ack
   localparam int INPUT_DISPATCH = 2;
   localparam int NUM_INPUTS = 3;
 
-  logic                     alive_q;
   logic                     record_valid_q;
   record_t                  record_q;
   logic    [           1:0] last_grant_q;
@@ -52,11 +51,6 @@ module ppy_host_ack
   logic                     grant_found;
   logic                     record_valid_next;
   ack_t                     chosen;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) alive_q <= 1'b0;
-    else alive_q <= 1'b1;
-  end
 
   // An input is offered the record register for the next clock when the
   // register will be empty then. Acknowledgments are a few per command, and
@@ -93,7 +87,7 @@ module ppy_host_ack
       offer_index_q <= '0;
     end else begin
       offer_q <= '0;
-      if (alive_q && grant_found && !record_valid_next) begin
+      if (grant_found && !record_valid_next) begin
         offer_q[grant_index] <= 1'b1;
         offer_index_q <= grant_index;
       end
