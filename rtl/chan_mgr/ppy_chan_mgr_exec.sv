@@ -496,7 +496,9 @@ module ppy_chan_mgr_exec
       mgr_host_ack.opcode <= cmd_q.opcode;
       mgr_host_ack.status <= status_q;
       if (channel_command) mgr_host_ack.channel <= cmd_channel;
-      if (channel_command && cmd_in_range) mgr_host_ack.generation <= cmd_view.generation;
+      // A descriptor reject was executed by no channel, so it carries generation 0
+      if (channel_command && cmd_in_range && status_q != ACK_BAD_DESCRIPTOR)
+        mgr_host_ack.generation <= cmd_view.generation;
       case (cmd_q.opcode)
         OP_TRK: begin
           if (status_q == ACK_OK) begin

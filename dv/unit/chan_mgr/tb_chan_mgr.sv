@@ -518,8 +518,11 @@ module tb_chan_mgr
         check(ack.status == status, $sformatf(
               "%s: status %s expected %s", what, ack.status.name(), status.name()));
         if (in_range) begin
-          check(ack.generation == GEN_W'(model[c].generation), $sformatf(
-                "%s: generation %0d expected %0d", what, ack.generation, model[c].generation));
+          int expected_generation;
+          // A descriptor reject was executed by no channel and carries generation 0
+          expected_generation = (status == ACK_BAD_DESCRIPTOR) ? 0 : model[c].generation;
+          check(ack.generation == GEN_W'(expected_generation), $sformatf(
+                "%s: generation %0d expected %0d", what, ack.generation, expected_generation));
           check(ack.channel == CHAN_W'(c), {what, ": channel"});
         end
       end
