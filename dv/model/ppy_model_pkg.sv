@@ -922,6 +922,7 @@ package ppy_model_pkg;
     ppy_model_cmd latches[$];
     ppy_model_cmd latches_covered[$];
     bit latch_optional[int unsigned];
+    bit latch_early[int unsigned];
     int unsigned latch_records;
     int unsigned latch_records_lost;
     due_update_t updates_due[$];
@@ -990,6 +991,7 @@ package ppy_model_pkg;
       latches.delete();
       latches_covered.delete();
       latch_optional.delete();
+      latch_early.delete();
       updates_due.delete();
       dump_queue.delete();
       swap_queue.delete();
@@ -1262,7 +1264,10 @@ in force", cmd.id, index, cmd.ack_gen, st.generation));
               cancel_sync(cmd);
               if (shadow_kind != SHADOW_RECFG) st.shadow_pending = 1'b0;
             end
-            if (mode != IDLE && cmd.start_block > b) return 1;
+            if (mode != IDLE && cmd.start_block > b) begin
+              take_latches_behind(b, cmd.start_block);
+              return 1;
+            end
             if (cmd.start_block < b)
               store.fail($sformatf(
                          "TRK id %0d ch %0d: start block %0d, channel already at %0d",
@@ -1364,6 +1369,11 @@ pending, BUSY expected", cmd.id, index));
           end
 
           OP_LATCH: begin
+            if (latch_early.exists(cmd.id)) begin
+              latch_early.delete(cmd.id);
+              cmd_next++;
+              continue;
+            end
             if (mode != IDLE && !reached) return 1;
             // A LATCH whose block lies before the start of this task finds the channel idle, and
             // one that may lie either side of the start may or may not give a record
@@ -1378,6 +1388,22 @@ pending, BUSY expected", cmd.id, index));
         endcase
       end
       return 1;
+    endfunction
+
+    // A re-tasked channel is latched with its old task, so a LATCH queued behind a TRK that has
+    // not started is taken now when its block surely lies before the TRK's start block
+    function void take_latches_behind(longint unsigned b, longint unsigned start);
+      for (int n = cmd_next + 1; n < cmds.size(); n++) begin
+        ppy_model_cmd later = cmds[n];
+        if (!later.acked) break;
+        if (later.opcode != OP_LATCH || !later.accepted() || latch_early.exists(later.id)) continue;
+        if (mode == RUN && later.latch_includes(index) && must_block(later.ack_time) >= b &&
+            must_block(later.ack_time) < start) begin
+          if (first_block(later.push_time) < b) latch_optional[later.id] = 1'b1;
+          latches.push_back(later);
+          latch_early[later.id] = 1'b1;
+        end
+      end
     endfunction
 
     // Advances by one step; returns 0 when nothing more can be done now

@@ -18,6 +18,7 @@ package ppy_tb_pkg;
   `include "ppy_tb_tests.svh"
   `include "ppy_tb_sync_tests.svh"
   `include "ppy_tb_search_tests.svh"
+  `include "ppy_tb_random_tests.svh"
 
   function automatic ppy_tb_test make_test(string name, ppy_tb_env env);
     ppy_tb_test_smoke smoke;
@@ -166,7 +167,10 @@ package ppy_tb_pkg;
         sync_checks = new(env);
         return sync_checks;
       end
-      default: return make_search_test(name, env);
+      default: begin
+        ppy_tb_test search_test = make_search_test(name, env);
+        return search_test != null ? search_test : make_random_test(name, env);
+      end
     endcase
   endfunction
 endpackage

@@ -33,6 +33,7 @@ virtual class ppy_tb_search_test extends ppy_tb_test;
   ppy_tb_rng reader_rng;
   bit reader_seq_known;
   int unsigned reader_next_seq;
+  bit paused;
   int unsigned search_records;
   int unsigned acq_checked;
   int unsigned handoffs_exact;
@@ -60,7 +61,7 @@ virtual class ppy_tb_search_test extends ppy_tb_test;
       bit [1:0] resp;
       bit done;
       env.core_cycles(env.poll_min + reader_rng.below(env.poll_span));
-      if (!env.reader_active || !env.core_vif.rst_n) continue;
+      if (!env.reader_active || paused || !env.core_vif.rst_n) continue;
       env.axil.read(RegRingDone, done_count, resp, done);
       if (!done || !env.reader_active) continue;
       if (resp != RespOkay) $error("RING_DONE read: response %0d", resp);
@@ -90,7 +91,9 @@ virtual class ppy_tb_search_test extends ppy_tb_test;
     seq = record_seq(record);
     if (env.show_records)
       $display("record %0d: %s %h", index, record_name(record), record[511:128]);
-    if (reader_seq_known && seq != reader_next_seq)
+    // Records lost to a write error leave a hole in the sequence numbers
+    if (reader_seq_known && seq != reader_next_seq &&
+        !(env.write_error_expected && seq - reader_next_seq < 32'h8000_0000))
       $error("sequence %0d after %0d: %s", seq, reader_next_seq - 1, record_name(record));
     reader_seq_known = 1;
     reader_next_seq  = seq + 1;
@@ -463,7 +466,7 @@ virtual class ppy_tb_search_test extends ppy_tb_test;
   endfunction
 
   // Pushes an ACQ and notes it for the scoreboard; returns the command ID
-  task automatic push_acq(bit [31:0] args[6], output int id);
+  task automatic push_acq(bit [31:0] args[6], output int id, input bit allow_full = 0);
     ppy_tb_acq_launch launch = new();
     launch.cfg = new();
     launch.cfg.decode(args);
@@ -473,7 +476,7 @@ virtual class ppy_tb_search_test extends ppy_tb_test;
         aligned_start - launch.push_time < 1024)
       launch.expected_start = aligned_start;
     aligned_start = 0;
-    env.push(OP_ACQ, args, id);
+    env.push(OP_ACQ, args, id, allow_full);
     if (id < 0) return;
     launch.id = id;
     launches[id] = launch;
