@@ -12,6 +12,11 @@ package ppy_model_pkg;
   // FIFO and pipeline latency, so every timing window is widened by this.
   localparam longint unsigned TIME_SLACK = 64;
 
+  // A swap at an epoch of block b is made while the correlator processes that block, so the
+  // checks see it from sample time 1,024 (b + 1) on and, by the 7,000-clock load budget, by
+  // 700 samples after that. The exact sample between is not specified.
+  localparam longint unsigned SWAP_SEEN_SAMPLES = 700;
+
   // Register addresses
   localparam int unsigned ADDR_CTRL = 'h0010;
   localparam int unsigned ADDR_IRQ_MASK = 'h0024;
@@ -1314,6 +1319,11 @@ pending, BUSY expected", cmd.id, index, status_text(cmd.status), shadow_kind.nam
               store.fail($sformatf("RECFG id %0d ch %0d at a secondary epoch acknowledged %s, but \
 the code is not wiped", cmd.id, index, status_text(cmd.status)));
             end
+            if (sync_state == SYNC_ACCUMULATE &&
+                cmd.ack_time < BLOCK * (sync_restart_time / BLOCK + 1))
+              store.fail($sformatf("RECFG id %0d ch %0d acknowledged %s at %0d, before the block \
+of the restart swap at %0d had arrived, BUSY expected", cmd.id, index, status_text(cmd.status),
+                                   cmd.ack_time, sync_restart_time));
             if (sync_state == SYNC_ACCUMULATE && cmd.args[5][7:0] != st.active.tcoh)
               store.fail($sformatf("RECFG id %0d ch %0d changes tcoh while the channel syncs and \
 was acknowledged %s, SYNC_TCOH expected", cmd.id, index, status_text(cmd.status)));
@@ -1723,11 +1733,16 @@ pending, BUSY expected", cmd.id, index));
       sync_queue.delete();
     endfunction
 
+    // Latest acknowledgment time at which a check may still see the state before a swap
+    static function longint unsigned swap_seen_by(longint unsigned swap_time);
+      return BLOCK * (swap_time / BLOCK + 1) + SWAP_SEEN_SAMPLES;
+    endfunction
+
     // A sync-related rejection must match what the channel was doing when it was checked
     function void check_sync_rejection(ppy_model_cmd cmd);
       bit near_restart = sync_state == SYNC_ACCUMULATE &&
-          sync_restart_time + 2 * BLOCK + TIME_SLACK >= cmd.push_time;
-      bit near_wipe = sync_wiped_once && sync_wipe_time + 2 * BLOCK + TIME_SLACK >= cmd.push_time;
+          cmd.ack_time < swap_seen_by(sync_restart_time);
+      bit near_wipe = sync_wiped_once && cmd.ack_time < swap_seen_by(sync_wipe_time);
       bit syncing = sync_state != SYNC_NONE || near_wipe;
       bit plausible = 1'b1;
       case (cmd.opcode)
