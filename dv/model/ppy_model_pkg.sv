@@ -146,6 +146,13 @@ package ppy_model_pkg;
     return (t_ack + TIME_SLACK) / BLOCK;
   endfunction
 
+  // First block that was not processed yet when a command acknowledged at t_ack was checked.
+  // The ACK carries the core's own sample time, so no FIFO slack applies, and a swap in an
+  // earlier block may or may not have been seen.
+  function automatic longint unsigned checked_block(longint unsigned t_ack);
+    return t_ack / BLOCK;
+  endfunction
+
   // Samples, code tables, shared tables and error accounting
   class ppy_model_store;
     int num_channels;
@@ -1305,17 +1312,17 @@ in force", cmd.id, index, cmd.ack_gen, st.generation));
             end
             if (!reached) return 1;
             if (st.shadow_pending && cmd.status == ACK_OK) begin
-              if (b <= must_block(cmd.ack_time)) return 1;
+              if (shadow_may_be_unseen(b, cmd)) return 1;
               store.fail($sformatf("RECFG id %0d ch %0d acknowledged OK, but the %s shadow was \
 still pending", cmd.id, index, shadow_kind.name()));
             end
             if (st.shadow_pending && shadow_kind != SHADOW_RECFG) begin
-              if (b <= must_block(cmd.ack_time)) return 1;
+              if (shadow_may_be_unseen(b, cmd)) return 1;
               store.fail($sformatf("RECFG id %0d ch %0d acknowledged %s while the %s shadow was \
 pending, BUSY expected", cmd.id, index, status_text(cmd.status), shadow_kind.name()));
             end
             if (cmd.args[0][8] && !st.sec_wipe) begin
-              if (b <= must_block(cmd.ack_time)) return 1;
+              if (shadow_may_be_unseen(b, cmd)) return 1;
               store.fail($sformatf("RECFG id %0d ch %0d at a secondary epoch acknowledged %s, but \
 the code is not wiped", cmd.id, index, status_text(cmd.status)));
             end
@@ -1359,7 +1366,7 @@ was acknowledged %s, SYNC_TCOH expected", cmd.id, index, status_text(cmd.status)
               continue;
             end
             if (!reached) return 1;
-            if (st.shadow_pending && b <= must_block(cmd.ack_time)) return 1;
+            if (st.shadow_pending && shadow_may_be_unseen(b, cmd)) return 1;
             if (cmd.ack_gen != st.generation && cmd.ack_gen != ((st.generation + 1) & GEN_MASK))
               store.fail($sformatf(
                          "ACK of SYNC id %0d ch %0d: generation %0d, %0d in force",
@@ -1398,6 +1405,14 @@ pending, BUSY expected", cmd.id, index));
         endcase
       end
       return 1;
+    endfunction
+
+    // Whether the check of cmd may have come before the swap that the model makes in block b or
+    // later. The wipe is armed at the block after the last prompt, but the result reaches the
+    // manager only after the correlation, so that case keeps a block of margin.
+    function bit shadow_may_be_unseen(longint unsigned b, ppy_model_cmd cmd);
+      if (shadow_kind == SHADOW_WIPE) return b <= must_block(cmd.ack_time);
+      return b < checked_block(cmd.ack_time);
     endfunction
 
     // A re-tasked channel is latched with its old task, so a LATCH queued behind a TRK that has

@@ -693,6 +693,19 @@ class ppy_tb_test_random extends ppy_tb_search_test;
       inject_faults();
     join_none
 
+    // Half the channels start tracking first, so that reconfigurations find work
+    for (int n = 0; n < env.num_channels / 2; n++) begin
+      ppy_tb_random_command item = new();
+      item.num_channels = env.num_channels;
+      if (!item.randomize()) continue;
+      legalize(item);
+      item.kind = KindTrk;
+      item.out_of_range = 0;
+      item.landing = LandAny;
+      item.gap = item.gap % 256;
+      issue(item);
+    end
+
     for (int n = 0; n < command_count; n++) begin
       ppy_tb_random_command item = new();
       while (resetting) env.core_cycles(100);
@@ -705,7 +718,22 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     end
     generator_done = 1;
     while (resetting) env.core_cycles(100);
+    wait_searches();
     stop_channels();
+  endtask
+
+  // Queued ACQs run one after another, so the end waits for every one to finish
+  local task automatic wait_searches();
+    longint unsigned limit = env.cycle + 4_000_000;
+    forever begin
+      bit pending = 0;
+      foreach (launches[id])
+      if (!launches[id].acked ||
+          (env.ack_status(launches[id].ack) == ACK_OK && !launches[id].have_record))
+        pending = 1;
+      if (!pending || env.cycle >= limit) break;
+      env.core_cycles(1000);
+    end
   endtask
 
   // STOP every channel the model sees running, so the end of the run is clean
@@ -817,6 +845,15 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     int nnc = int'(item.nnc);
     int tcoh = int'(item.acq_tcoh);
     if (window_len > folded) window_len = folded;
+
+    // Searches run one at a time, so a long one is cut down to keep the queue moving
+    while (longint'(tcoh) * length * (1 << spc_code % 4) * nnc * bin_count *
+           ((length * (1 << spc_code % 4) / fold + env.num_lanes - 1) / env.num_lanes) > 300_000 &&
+           (bin_count > 1 || nnc > 1 || tcoh > 1)) begin
+      if (bin_count > 1) bin_count--;
+      else if (nnc > 1) nnc--;
+      else tcoh--;
+    end
     case (item.fault)
       1: bin_count = 0;
       2: nnc = 0;
@@ -929,13 +966,24 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     env.arg_cache_valid = 1;
   endtask
 
+  // Reconfigurations mostly go to a channel that runs
+  local function void aim(ppy_tb_random_command item);
+    int candidates[$];
+    if (!(item.kind inside {KindRecfg, KindSync, KindStop}) || item.out_of_range) return;
+    if (env.model.cmd_running[item.channel] || !rng.percent(85)) return;
+    for (int c = 0; c < env.num_channels; c++) if (env.model.cmd_running[c]) candidates.push_back(c);
+    if (candidates.size() > 0) item.channel = candidates[rng.below(candidates.size())];
+  endfunction
+
   local task automatic issue(ppy_tb_random_command item);
     bit [31:0] args[6];
-    int channel = target_channel(item);
+    int channel;
     int id = -1;
     int tag;
     bit certain;
     int unsigned resets_before;
+    aim(item);
+    channel = target_channel(item);
     if (channel < env.num_channels && item.landing == LandSwapSlot && item.kind == KindRecfg &&
         !chan_recfg_pending[channel]) begin
       // A RECFG into the swap slot needs one pending first
@@ -948,7 +996,6 @@ class ppy_tb_test_random extends ppy_tb_search_test;
         first.out_of_range = 0;
         recfg_args(args, first, channel);
         push(OP_RECFG, args, id);
-        addressed[channel] = 1;
       end
     end
 
@@ -975,8 +1022,6 @@ class ppy_tb_test_random extends ppy_tb_search_test;
       default: ;
     endcase
 
-    if (item.kind inside {KindRecfg, KindSync, KindTrk, KindTrkTag, KindStop})
-      addressed[channel] = 1;
     resets_before = core_resets;
     stage(args);
     land(item, channel);
@@ -1081,7 +1126,6 @@ class ppy_tb_test_random extends ppy_tb_search_test;
           next_tag = (next_tag + 1) % 65536;
         end
       endcase
-      addressed[channel] = 1;
       if (id < 0) refused++;
     end
     env.axil.max_delay = saved_delay;
@@ -1133,12 +1177,27 @@ class ppy_tb_test_random extends ppy_tb_search_test;
              env.memory.error_burst, done_count);
   endtask
 
+  // Firmware stops reading until the ring is full and holds it there for about one block, which
+  // the 64-record FIFO absorbs, so nothing is dropped and the model keeps every channel
   local task automatic ring_full();
-    int blocks = 10 + int'(rng.below(40));
+    bit [31:0] done_count;
+    longint unsigned limit = env.cycle + 60 * 10240;
+    bit full = 0;
     paused = 1;
-    env.wait_samples(1024 * 64'(blocks));
+    while (env.cycle < limit && !resetting) begin
+      env.core_cycles(200);
+      env.read_reg(RegRingDone, done_count);
+      if (done_count - env.consumed >= (32'd1 << profile.ring_log2)) begin
+        full = 1;
+        break;
+      end
+    end
+    if (full) begin
+      coverage.host_cg.sample(1);
+      env.core_cycles(4000 + rng.below(6000));
+    end
     paused = 0;
-    $display("random: reader paused for %0d blocks", blocks);
+    $display("random: reader paused until the ring %s", full ? "was full" : "timed out");
   endtask
 
   local function int activity();
@@ -1237,7 +1296,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
           chan_state[channel] = ppy_tb_random_coverage::StateTracking;
           coverage.sync_cg.sample(chan_sync_class[channel], chan_sync_k[channel], 3);
         end
-        if (!addressed.exists(channel)) unaddressed_dumps++;
+        if (channel < env.num_channels && !addressed.exists(channel)) unaddressed_dumps++;
       end
       REC_OVERFLOW: coverage.host_cg.sample(2);
       default: ;
@@ -1315,8 +1374,10 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     end
 
     if (channel >= env.num_channels || !(status inside {ACK_OK, ACK_OK_REPLACED})) return;
+    if (opcode inside {OP_RECFG, OP_SYNC}) addressed[channel] = 1;
     case (opcode)
       OP_TRK: begin
+        if (status == ACK_OK) addressed.delete(channel);
         chan_state[channel] = ppy_tb_random_coverage::StateTracking;
         chan_signal[channel] = pushed_signal.exists(id) ? pushed_signal[id] : -1;
         chan_recfg_pending[channel] = 0;
@@ -1423,7 +1484,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     if (lossy) $display("search: records were dropped, so ACQ records are checked where read");
     else super.after_finish();
     $display(
-        "random: %0d invariant checks on channel records, %0d dumps of channels no command addressed",
+        "random: %0d invariant checks on channel records, %0d dumps of tasks that no RECFG or SYNC addressed",
         invariant_checks, unaddressed_dumps);
     $display("random: %0d core resets, %0d front-end resets, %0d aborts, %0d pushes refused",
              core_resets, fe_resets, abort_push_time.size(), push_refusals);
