@@ -1277,6 +1277,8 @@ in force", cmd.id, index, cmd.ack_gen, st.generation));
               if (shadow_kind != SHADOW_RECFG) st.shadow_pending = 1'b0;
             end
             if (mode != IDLE && cmd.start_block > b) begin
+              if (st.shadow_pending && shadow_kind == SHADOW_RECFG && trk_cancels_shadow(b, cmd))
+                st.shadow_pending = 1'b0;
               take_latches_behind(b, cmd.start_block);
               return 1;
             end
@@ -1413,6 +1415,17 @@ pending, BUSY expected", cmd.id, index));
     function bit shadow_may_be_unseen(longint unsigned b, ppy_model_cmd cmd);
       if (shadow_kind == SHADOW_WIPE) return b <= must_block(cmd.ack_time);
       return b < checked_block(cmd.ack_time);
+    endfunction
+
+    // TRK cancels a pending RECFG when the manager takes it, which can come before the swap
+    // that block b would make. Acknowledged before block b ended, it surely does. Acknowledged
+    // while block b may still be processed, a SWAP record inside block b shows the swap won.
+    function bit trk_cancels_shadow(longint unsigned b, ppy_model_cmd cmd);
+      longint unsigned seen = checked_block(cmd.ack_time);
+      if (b >= seen) return 1'b1;
+      if (b + 1 < seen || cmd.ack_time >= BLOCK * (b + 1) + SWAP_SEEN_SAMPLES) return 1'b0;
+      foreach (swap_queue[n]) if (field(swap_queue[n], 64, 48) / BLOCK == b) return 1'b0;
+      return 1'b1;
     endfunction
 
     // A re-tasked channel is latched with its old task, so a LATCH queued behind a TRK that has
