@@ -8,4 +8,4 @@ names the test that reproduces it (`make tb-<test>`).
 A TRK with from_acq whose descriptor differs from the one the ACQ used is rejected with
 BAD_DESCRIPTOR, as specified, but its acknowledgment carries the channel's current generation
 (4 in the case found) where the specification gives 0 for a command that no channel executed.
-Reproduced by `make tb-random_s7`.
+Reproduced by `make tb-random_s7` and `make tb-random_s3`.
