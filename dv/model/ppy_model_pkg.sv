@@ -12,6 +12,11 @@ package ppy_model_pkg;
   // FIFO and pipeline latency, so every timing window is widened by this.
   localparam longint unsigned TIME_SLACK = 64;
 
+  // A swap at an epoch of block b is made while the correlator processes that block, so the
+  // checks see it from sample time 1,024 (b + 1) on and, by the 7,000-clock load budget, by
+  // 700 samples after that. The exact sample between is not specified.
+  localparam longint unsigned SWAP_SEEN_SAMPLES = 700;
+
   // Register addresses
   localparam int unsigned ADDR_CTRL = 'h0010;
   localparam int unsigned ADDR_IRQ_MASK = 'h0024;
@@ -140,6 +145,13 @@ package ppy_model_pkg;
   // First block whose processing surely starts after an acknowledgment at t_ack
   function automatic longint unsigned must_block(longint unsigned t_ack);
     return (t_ack + TIME_SLACK) / BLOCK;
+  endfunction
+
+  // First block that was not processed yet when a command acknowledged at t_ack was checked.
+  // The ACK carries the core's own sample time, so no FIFO slack applies, and a swap in an
+  // earlier block may or may not have been seen.
+  function automatic longint unsigned checked_block(longint unsigned t_ack);
+    return t_ack / BLOCK;
   endfunction
 
   // Samples, code tables, shared tables and error accounting
@@ -986,6 +998,7 @@ package ppy_model_pkg;
     ppy_model_cmd latches[$];
     ppy_model_cmd latches_covered[$];
     bit latch_optional[int unsigned];
+    bit latch_early[int unsigned];
     int unsigned latch_records;
     int unsigned latch_records_lost;
     due_update_t updates_due[$];
@@ -1054,6 +1067,7 @@ package ppy_model_pkg;
       latches.delete();
       latches_covered.delete();
       latch_optional.delete();
+      latch_early.delete();
       updates_due.delete();
       dump_queue.delete();
       swap_queue.delete();
@@ -1326,7 +1340,12 @@ in force", cmd.id, index, cmd.ack_gen, st.generation));
               cancel_sync(cmd);
               if (shadow_kind != SHADOW_RECFG) st.shadow_pending = 1'b0;
             end
-            if (mode != IDLE && cmd.start_block > b) return 1;
+            if (mode != IDLE && cmd.start_block > b) begin
+              if (st.shadow_pending && shadow_kind == SHADOW_RECFG && trk_cancels_shadow(b, cmd))
+                st.shadow_pending = 1'b0;
+              take_latches_behind(b, cmd.start_block);
+              return 1;
+            end
             if (cmd.start_block < b)
               store.fail($sformatf(
                          "TRK id %0d ch %0d: start block %0d, channel already at %0d",
@@ -1359,20 +1378,25 @@ in force", cmd.id, index, cmd.ack_gen, st.generation));
             end
             if (!reached) return 1;
             if (st.shadow_pending && cmd.status == ACK_OK) begin
-              if (b <= must_block(cmd.ack_time)) return 1;
+              if (shadow_may_be_unseen(b, cmd)) return 1;
               store.fail($sformatf("RECFG id %0d ch %0d acknowledged OK, but the %s shadow was \
 still pending", cmd.id, index, shadow_kind.name()));
             end
             if (st.shadow_pending && shadow_kind != SHADOW_RECFG) begin
-              if (b <= must_block(cmd.ack_time)) return 1;
+              if (shadow_may_be_unseen(b, cmd)) return 1;
               store.fail($sformatf("RECFG id %0d ch %0d acknowledged %s while the %s shadow was \
 pending, BUSY expected", cmd.id, index, status_text(cmd.status), shadow_kind.name()));
             end
             if (cmd.args[0][8] && !st.sec_wipe) begin
-              if (b <= must_block(cmd.ack_time)) return 1;
+              if (shadow_may_be_unseen(b, cmd)) return 1;
               store.fail($sformatf("RECFG id %0d ch %0d at a secondary epoch acknowledged %s, but \
 the code is not wiped", cmd.id, index, status_text(cmd.status)));
             end
+            if (sync_state == SYNC_ACCUMULATE &&
+                cmd.ack_time < BLOCK * (sync_restart_time / BLOCK + 1))
+              store.fail($sformatf("RECFG id %0d ch %0d acknowledged %s at %0d, before the block \
+of the restart swap at %0d had arrived, BUSY expected", cmd.id, index, status_text(cmd.status),
+                                   cmd.ack_time, sync_restart_time));
             if (sync_state == SYNC_ACCUMULATE && cmd.args[5][7:0] != st.active.tcoh)
               store.fail($sformatf("RECFG id %0d ch %0d changes tcoh while the channel syncs and \
 was acknowledged %s, SYNC_TCOH expected", cmd.id, index, status_text(cmd.status)));
@@ -1408,7 +1432,7 @@ was acknowledged %s, SYNC_TCOH expected", cmd.id, index, status_text(cmd.status)
               continue;
             end
             if (!reached) return 1;
-            if (st.shadow_pending && b <= must_block(cmd.ack_time)) return 1;
+            if (st.shadow_pending && shadow_may_be_unseen(b, cmd)) return 1;
             if (cmd.ack_gen != st.generation && cmd.ack_gen != ((st.generation + 1) & GEN_MASK))
               store.fail($sformatf(
                          "ACK of SYNC id %0d ch %0d: generation %0d, %0d in force",
@@ -1428,6 +1452,11 @@ pending, BUSY expected", cmd.id, index));
           end
 
           OP_LATCH: begin
+            if (latch_early.exists(cmd.id)) begin
+              latch_early.delete(cmd.id);
+              cmd_next++;
+              continue;
+            end
             if (mode != IDLE && !reached) return 1;
             // A LATCH whose block lies before the start of this task finds the channel idle, and
             // one that may lie either side of the start may or may not give a record
@@ -1442,6 +1471,41 @@ pending, BUSY expected", cmd.id, index));
         endcase
       end
       return 1;
+    endfunction
+
+    // Whether the check of cmd may have come before the swap that the model makes in block b or
+    // later. The wipe is armed at the block after the last prompt, but the result reaches the
+    // manager only after the correlation, so that case keeps a block of margin.
+    function bit shadow_may_be_unseen(longint unsigned b, ppy_model_cmd cmd);
+      if (shadow_kind == SHADOW_WIPE) return b <= must_block(cmd.ack_time);
+      return b < checked_block(cmd.ack_time);
+    endfunction
+
+    // TRK cancels a pending RECFG when the manager takes it, which can come before the swap
+    // that block b would make. Acknowledged before block b ended, it surely does. Acknowledged
+    // while block b may still be processed, a SWAP record inside block b shows the swap won.
+    function bit trk_cancels_shadow(longint unsigned b, ppy_model_cmd cmd);
+      longint unsigned seen = checked_block(cmd.ack_time);
+      if (b >= seen) return 1'b1;
+      if (b + 1 < seen || cmd.ack_time >= BLOCK * (b + 1) + SWAP_SEEN_SAMPLES) return 1'b0;
+      foreach (swap_queue[n]) if (field(swap_queue[n], 64, 48) / BLOCK == b) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // A re-tasked channel is latched with its old task, so a LATCH queued behind a TRK that has
+    // not started is taken now when its block surely lies before the TRK's start block
+    function void take_latches_behind(longint unsigned b, longint unsigned start);
+      for (int n = cmd_next + 1; n < cmds.size(); n++) begin
+        ppy_model_cmd later = cmds[n];
+        if (!later.acked) break;
+        if (later.opcode != OP_LATCH || !later.accepted() || latch_early.exists(later.id)) continue;
+        if (mode == RUN && later.latch_includes(index) && must_block(later.ack_time) >= b &&
+            must_block(later.ack_time) < start) begin
+          if (first_block(later.push_time) < b) latch_optional[later.id] = 1'b1;
+          latches.push_back(later);
+          latch_early[later.id] = 1'b1;
+        end
+      end
     endfunction
 
     // Advances by one step; returns 0 when nothing more can be done now
@@ -1761,11 +1825,16 @@ pending, BUSY expected", cmd.id, index));
       sync_queue.delete();
     endfunction
 
+    // Latest acknowledgment time at which a check may still see the state before a swap
+    static function longint unsigned swap_seen_by(longint unsigned swap_time);
+      return BLOCK * (swap_time / BLOCK + 1) + SWAP_SEEN_SAMPLES;
+    endfunction
+
     // A sync-related rejection must match what the channel was doing when it was checked
     function void check_sync_rejection(ppy_model_cmd cmd);
       bit near_restart = sync_state == SYNC_ACCUMULATE &&
-          sync_restart_time + 2 * BLOCK + TIME_SLACK >= cmd.push_time;
-      bit near_wipe = sync_wiped_once && sync_wipe_time + 2 * BLOCK + TIME_SLACK >= cmd.push_time;
+          cmd.ack_time < swap_seen_by(sync_restart_time);
+      bit near_wipe = sync_wiped_once && cmd.ack_time < swap_seen_by(sync_wipe_time);
       bit syncing = sync_state != SYNC_NONE || near_wipe;
       bit plausible = 1'b1;
       case (cmd.opcode)

@@ -20,6 +20,7 @@ package ppy_tb_pkg;
   `include "ppy_tb_host_tests.svh"
   `include "ppy_tb_search_tests.svh"
   `include "ppy_tb_loop_tests.svh"
+  `include "ppy_tb_random_tests.svh"
 
   function automatic ppy_tb_test make_test(string name, ppy_tb_env env);
     ppy_tb_test_smoke smoke;
@@ -172,7 +173,10 @@ package ppy_tb_pkg;
         ppy_tb_test_loop_continuity loop_continuity = new(env);
         return loop_continuity;
       end
-      default: return make_search_test(name, env);
+      default: begin
+        ppy_tb_test search_test = make_search_test(name, env);
+        return search_test != null ? search_test : make_random_test(name, env);
+      end
     endcase
   endfunction
 endpackage
