@@ -1,14 +1,11 @@
 // Lane array: carrier wipe, replica registers, coherent sums and unload
 //
-// Each replayed sample is wiped at the carrier of its segment and reaches the
-// lanes through one register per segment, so no driver sees more than
-// NUM_LANES / 16 lanes. Lane l adds replica stage l times the wiped sample.
-// The replica register is one chain in a main pass and splits into chains of
-// whole segments, each fed by one of the replica streams, in sideband mode
-// and in the post-passes. At the end of a coherent interval every lane copies its sums into a
-// capture chain in one clock, and the chain then shifts out one lane a clock
-// for the power unit. The active replica register takes the shadow at a pass
-// boundary, so passes run back to back.
+// Each replayed sample is wiped at the carrier of its segment, and the
+// segment register broadcasts the wiped sample and its triple to its lanes.
+// A lane holds its replica as sign and magnitude, picks one, two, three or
+// four times the sample and adds or subtracts it, so no lane multiplies. At
+// the end of a coherent interval every lane copies its sums into a capture
+// chain, which shifts one lane a clock out to the power unit.
 module ppy_search_lanes
   import ppy_pkg::*;
   import ppy_search_pkg::*;
@@ -45,8 +42,15 @@ module ppy_search_lanes
 );
 
   localparam int SEGMENT_LANES = NUM_LANES / NUM_SEGMENTS;
-  localparam int PRODUCT_W = REPLICA_W + WIPED_W;
   localparam int LANE_W = $clog2(NUM_LANES);
+  localparam int TRIPLE_W = WIPED_W + 1;
+  localparam int ADDEND_W = WIPED_W + 2;
+
+  // Replica value as the lanes keep it. The magnitude is 0 to MAX_FOLD.
+  typedef struct packed {
+    logic       negate;
+    logic [2:0] magnitude;
+  } lane_code_t;
 
   typedef struct packed {
     logic                           interval_first;
@@ -56,13 +60,19 @@ module ppy_search_lanes
     logic signed [SNAP_LEVEL_W-1:0] q;
   } sample_stage_t;
 
+  // Wiped sample once and three times, zero when no sample is valid
   typedef struct packed {
-    logic                        interval_first;
-    logic [TAG_W-1:0]            tag;
-    logic signed [WIPED_W-1:0]   wiped_i;
-    logic signed [WIPED_W-1:0]   wiped_q;
-    logic signed [REPLICA_W-1:0] replica;
-    logic signed [REPLICA_W-1:0] shadow_value;
+    logic signed [WIPED_W-1:0]  single_i;
+    logic signed [TRIPLE_W-1:0] triple_i;
+    logic signed [WIPED_W-1:0]  single_q;
+    logic signed [TRIPLE_W-1:0] triple_q;
+  } multiples_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    multiples_t       multiples;
+    lane_code_t       replica;
+    lane_code_t       shadow_value;
   } segment_stage_t;
 
   sample_stage_t stage1_q;
@@ -87,28 +97,58 @@ module ppy_search_lanes
   segment_stage_t segment_q[NUM_SEGMENTS];
   logic [NUM_SEGMENTS-1:0] segment_valid_q;
   logic [NUM_SEGMENTS-1:0] segment_swap_q;
+  logic [NUM_SEGMENTS-1:0] segment_first_q;
   logic [NUM_SEGMENTS-1:0] segment_last_q;
   logic [NUM_SEGMENTS-1:0] segment_shadow_shift_q;
-  logic [NUM_SEGMENTS-1:0] add_valid_q;
-  logic [NUM_SEGMENTS-1:0] add_first_q;
-  logic [NUM_SEGMENTS-1:0] add_last_q;
+  logic [NUM_SEGMENTS-1:0] capture_load_q;
   logic [TAG_W-1:0] add_tag_q;
 
   // Lane registers are packed arrays, so synthesis keeps them as flops rather
   // than inferring memories over the flow's size limit.
-  typedef logic signed [REPLICA_W-1:0] replica_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [COHERENT_W-1:0] coherent_t;
-  replica_t [NUM_LANES-1:0] active_q;
-  replica_t [NUM_LANES-1:0] shadow_q;
-  product_t [NUM_LANES-1:0] product_i_q;
-  product_t [NUM_LANES-1:0] product_q_q;
+  lane_code_t [NUM_LANES-1:0] active_q;
+  lane_code_t [NUM_LANES-1:0] shadow_q;
   coherent_t [NUM_LANES-1:0] sum_i_q;
   coherent_t [NUM_LANES-1:0] sum_q_q;
   coherent_t [NUM_LANES-1:0] capture_i_q;
   coherent_t [NUM_LANES-1:0] capture_q_q;
-  logic [LANE_W:0] unload_left_q[NUM_SEGMENTS];
+  logic [LANE_W:0] unload_left_q;
   logic [TAG_W-1:0] unload_tag_q;
+
+  function automatic lane_code_t encode(logic signed [REPLICA_W-1:0] value);
+    logic signed [REPLICA_W-1:0] magnitude;
+    magnitude = (value < 0) ? -value : value;
+    return '{negate: value < 0, magnitude: magnitude[2:0]};
+  endfunction
+
+  function automatic logic signed [ADDEND_W-1:0] pick(
+      logic [2:0] magnitude, logic signed [WIPED_W-1:0] single, logic signed [TRIPLE_W-1:0] triple);
+    case (magnitude)
+      3'd1: return ADDEND_W'(single);
+      3'd2: return ADDEND_W'(single) <<< 1;
+      3'd3: return ADDEND_W'(triple);
+      3'd4: return ADDEND_W'(single) <<< 2;
+      default: return '0;
+    endcase
+  endfunction
+
+  // Ripple-carry add or subtract, with the negation folded into the carry in.
+  // The lane has most of a clock for it, and a ripple chain is far smaller
+  // than the prefix adder synthesis would build from a plus.
+  function automatic logic [COHERENT_W-1:0] accumulate(
+      logic [COHERENT_W-1:0] sum, logic signed [ADDEND_W-1:0] addend, logic negate);
+    logic [COHERENT_W-1:0] operand;
+    logic [COHERENT_W-1:0] result;
+    logic carry;
+    operand = COHERENT_W'(addend) ^ {COHERENT_W{negate}};
+    carry   = negate;
+    for (int bit_index = 0; bit_index < COHERENT_W; bit_index++) begin
+      result[bit_index] = sum[bit_index] ^ operand[bit_index] ^ carry;
+      carry = (sum[bit_index] & operand[bit_index]) |
+          (carry & (sum[bit_index] ^ operand[bit_index]));
+    end
+    return result;
+  endfunction
 
   // Carrier phase is 0 at the first sample of every pass
   for (genvar segment = 0; segment < NUM_SEGMENTS; segment++) begin : g_phase
@@ -180,53 +220,55 @@ module ppy_search_lanes
   // opens a pass, so the active register loads the shadow after this one.
   for (genvar segment = 0; segment < NUM_SEGMENTS; segment++) begin : g_segment
     logic [1:0] stream;
+    multiples_t multiples;
     assign stream = 2'(segment >> split.stream_log);
     if (segment < NUM_SEGMENTS - 1) begin : g_chain_top
       assign chain_top[segment] = ((segment + 1) & ((1 << split.chain_log) - 1)) == 0;
     end
 
+    // Lanes add zero while no sample is valid, so the sums need no enable
+    assign multiples = stage2_valid_q ?
+        '{
+            single_i: wiped_i_q[segment],
+            triple_i: TRIPLE_W'(wiped_i_q[segment]) + (TRIPLE_W'(wiped_i_q[segment]) <<< 1),
+            single_q: wiped_q_q[segment],
+            triple_q: TRIPLE_W'(wiped_q_q[segment]) + (TRIPLE_W'(wiped_q_q[segment]) <<< 1)
+        }
+        : '0;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         segment_valid_q[segment] <= 1'b0;
         segment_swap_q[segment] <= 1'b0;
+        segment_first_q[segment] <= 1'b0;
         segment_last_q[segment] <= 1'b0;
         segment_shadow_shift_q[segment] <= 1'b0;
-        add_valid_q[segment] <= 1'b0;
-        add_last_q[segment] <= 1'b0;
-        unload_left_q[segment] <= '0;
+        capture_load_q[segment] <= 1'b0;
       end else begin
         segment_valid_q[segment] <= stage2_valid_q && !flush;
         segment_swap_q[segment] <= stage1_pass_first_q && !flush;
+        segment_first_q[segment] <= stage2_valid_q && stage2_interval_first_q && !flush;
         segment_last_q[segment] <= stage2_valid_q && stage2_interval_last_q && !flush;
         segment_shadow_shift_q[segment] <= shadow_shift_q && !flush;
-        add_valid_q[segment] <= segment_valid_q[segment] && !flush;
-        add_last_q[segment] <= segment_last_q[segment] && !flush;
-        if (flush) unload_left_q[segment] <= '0;
-        else if (add_last_q[segment]) unload_left_q[segment] <= (LANE_W + 1)'(NUM_LANES);
-        else if (unload_left_q[segment] != '0)
-          unload_left_q[segment] <= unload_left_q[segment] - 1'b1;
+        capture_load_q[segment] <= segment_last_q[segment] && !flush;
       end
     end
 
     always_ff @(posedge clk) begin
-      segment_q[segment].interval_first <= stage2_interval_first_q;
       segment_q[segment].tag <= stage2_tag_q;
-      segment_q[segment].wiped_i <= wiped_i_q[segment];
-      segment_q[segment].wiped_q <= wiped_q_q[segment];
-      segment_q[segment].replica <= stage2_replica_q[stream];
-      segment_q[segment].shadow_value <= shadow_value_q[stream];
-      add_first_q[segment] <= segment_q[segment].interval_first;
+      segment_q[segment].multiples <= multiples;
+      segment_q[segment].replica <= encode(stage2_replica_q[stream]);
+      segment_q[segment].shadow_value <= encode(shadow_value_q[stream]);
     end
 
     for (genvar offset = 0; offset < SEGMENT_LANES; offset++) begin : g_lane
       localparam int LANE = segment * SEGMENT_LANES + offset;
-      logic signed [ REPLICA_W-1:0] active_in;
-      logic signed [ REPLICA_W-1:0] shadow_in;
-      logic signed [COHERENT_W-1:0] product_i;
-      logic signed [COHERENT_W-1:0] product_q;
-      logic signed [ PRODUCT_W-1:0] replica_wide;
-      logic signed [COHERENT_W-1:0] total_i;
-      logic signed [COHERENT_W-1:0] total_q;
+      lane_code_t active_in;
+      lane_code_t shadow_in;
+      logic [COHERENT_W-1:0] base_i;
+      logic [COHERENT_W-1:0] base_q;
+      logic signed [ADDEND_W-1:0] addend_i;
+      logic signed [ADDEND_W-1:0] addend_q;
 
       // Replica chains
       if (LANE == NUM_LANES - 1) begin : g_top
@@ -246,30 +288,32 @@ module ppy_search_lanes
         if (segment_shadow_shift_q[segment]) shadow_q[LANE] <= shadow_in;
       end
 
-      // Products, then the coherent sums one clock later
-      assign replica_wide = PRODUCT_W'(active_q[LANE]);
+      // Coherent sums, restarted by the first sample of an interval
+      assign base_i = segment_first_q[segment] ? '0 : sum_i_q[LANE];
+      assign base_q = segment_first_q[segment] ? '0 : sum_q_q[LANE];
+      assign addend_i = pick(
+          active_q[LANE].magnitude,
+          segment_q[segment].multiples.single_i,
+          segment_q[segment].multiples.triple_i
+      );
+      assign addend_q = pick(
+          active_q[LANE].magnitude,
+          segment_q[segment].multiples.single_q,
+          segment_q[segment].multiples.triple_q
+      );
 
       always_ff @(posedge clk) begin
-        if (segment_valid_q[segment]) begin
-          product_i_q[LANE] <= replica_wide * PRODUCT_W'(segment_q[segment].wiped_i);
-          product_q_q[LANE] <= replica_wide * PRODUCT_W'(segment_q[segment].wiped_q);
-        end
+        sum_i_q[LANE] <= accumulate(base_i, addend_i, active_q[LANE].negate);
+        sum_q_q[LANE] <= accumulate(base_q, addend_q, active_q[LANE].negate);
       end
 
-      assign product_i = COHERENT_W'(product_i_q[LANE]);
-      assign product_q = COHERENT_W'(product_q_q[LANE]);
-      assign total_i   = add_first_q[segment] ? product_i : sum_i_q[LANE] + product_i;
-      assign total_q   = add_first_q[segment] ? product_q : sum_q_q[LANE] + product_q;
-
+      // Capture chain, loaded one clock after the last sample of an interval.
+      // It shifts every clock, and zeros enter at the top lane.
       always_ff @(posedge clk) begin
-        if (add_valid_q[segment]) begin
-          sum_i_q[LANE] <= total_i;
-          sum_q_q[LANE] <= total_q;
-        end
-        if (add_last_q[segment]) begin
-          capture_i_q[LANE] <= total_i;
-          capture_q_q[LANE] <= total_q;
-        end else if (unload_left_q[segment] != '0) begin
+        if (capture_load_q[segment]) begin
+          capture_i_q[LANE] <= sum_i_q[LANE];
+          capture_q_q[LANE] <= sum_q_q[LANE];
+        end else begin
           capture_i_q[LANE] <= (LANE == NUM_LANES - 1) ? '0 : capture_i_q[(LANE+1)%NUM_LANES];
           capture_q_q[LANE] <= (LANE == NUM_LANES - 1) ? '0 : capture_q_q[(LANE+1)%NUM_LANES];
         end
@@ -277,13 +321,24 @@ module ppy_search_lanes
     end
   end
 
-  always_ff @(posedge clk) begin
-    add_tag_q <= segment_q[0].tag;
-    if (add_last_q[0]) unload_tag_q <= add_tag_q;
+  // Unload count and tag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unload_left_q <= '0;
+    end else begin
+      if (flush) unload_left_q <= '0;
+      else if (capture_load_q[0]) unload_left_q <= (LANE_W + 1)'(NUM_LANES);
+      else if (unload_left_q != '0) unload_left_q <= unload_left_q - 1'b1;
+    end
   end
 
-  assign unload_valid = unload_left_q[0] != '0;
-  assign unload_lane = LANE_W'(NUM_LANES - 32'(unload_left_q[0]));
+  always_ff @(posedge clk) begin
+    add_tag_q <= segment_q[0].tag;
+    if (capture_load_q[0]) unload_tag_q <= add_tag_q;
+  end
+
+  assign unload_valid = unload_left_q != '0;
+  assign unload_lane = LANE_W'(NUM_LANES - 32'(unload_left_q));
   assign unload_tag = unload_tag_q;
   assign unload_i = capture_i_q[0];
   assign unload_q = capture_q_q[0];
