@@ -1052,7 +1052,7 @@ Modules and state
      - chip, fraction and rate of up to four sub-streams per unit, two words each
    * - ``ppy_search_lanes``
      - carrier wipe, replica registers, coherent sums and unload
-     - active and shadow replica stage, coherent sums and capture register of every lane
+     - active and shadow replica codes, lane sums and capture chain of every lane, and the sums of every segment
    * - ``ppy_search_power``
      - power and noncoherent sums
      - two banks of ``NUM_LANES`` sums
@@ -1158,20 +1158,69 @@ between passes.
      - carrier wipe with the ±16 cos/sin table, once per segment
    * - segment
      - ``ppy_search_lanes``
-     - one broadcast register per segment for sample, replica and markers
-   * - product
-     - ``ppy_search_lanes``
-     - replica stage times wiped sample in each lane
+     - one broadcast register per segment for the wiped sample and its triple, the replica codes and the markers
    * - add
      - ``ppy_search_lanes``
-     - 28-bit coherent I and Q sums, copied to the capture register at the end of an interval
+     - 28-bit lane sums and segment sums of I and Q, copied to the capture chain with the last sample of an interval
+   * - unload
+     - ``ppy_search_lanes``
+     - coherent sum of the lane leaving the capture chain, formed from its lane sum and its segment sum
 
 There are 16 segments (``NUM_SEGMENTS``), so no broadcast register drives
 more than 32 lanes at 512 lanes. Lane *l* takes replica stage *l*, and the
-replica register shifts one stage a clock from the top lane down. At the end
-of a coherent interval every lane copies its sums into its capture register
-in one clock, and the capture chain shifts one lane a clock out of lane 0
-towards the power unit.
+replica register shifts one stage a clock from the top lane down.
+
+Lane array
+~~~~~~~~~~
+
+The lanes are most of the search, so each one is kept to a register stage
+for its replica value, an adder and a capture stage for each of I and Q.
+Nothing in a lane multiplies or subtracts. The replica value *r* of a pass
+lies in [-*L*, *L*] and has the parity of *L*, because it is a sum of *L*
+values of ±1 (*L* = 1 in the post-passes). The segment register turns it
+into the lane code *v* = (*r* + *b*) / 2, with the bias *b* = 4 for an even
+*r* and 1 for an odd one, so *v* is 0 to 4. It also holds the wiped sample
+*w* and 3\ *w*, set to zero when no sample is valid. A lane adds *v* × *w*,
+picked from 0, *w*, 2\ *w*, 3\ *w* and 4\ *w*, to its lane sum *A*, and each
+segment adds *w* to its segment sum *W*. Since *r* = 2\ *v* - *b*, the
+coherent sum of the lane is
+
+  *C* = 2\ *A* - *b* × *W*
+
+which the unload stage forms for one lane a clock, with *A* from the capture
+chain and *W* and *b* of the lane's segment. For example, at fold 4 a lane
+with *r* = -2 keeps *v* = 1 and adds *w*, and a lane with *r* = 4 keeps
+*v* = 4 and adds 4\ *w*. The bias is the same for every sample of a segment
+in an interval, which an assertion checks.
+
+The snapshot holds at most 262,144 samples, so one interval has at most
+that many. With \|*w*\| at most 66 (3 × (14 + 8) for the largest table
+pair) and \|*r*\| and *v* at most 4, \|*C*\| and \|*A*\| stay below
+262,144 × 66 × 4 = 69,206,016. That needs 27 bits and a sign, so the sums
+are 28 bits, and *C* computed modulo 2\ :sup:`28` is exact. A smaller
+bound would have to use the carrier sequence, which we do not rely on.
+
+The sums have no enable, because a lane adds zero while no sample is valid.
+The adder is written as a ripple carry, which synthesis keeps far smaller
+than the prefix adder it builds from a plus, and it fits in the clock with
+room to spare. The first sample of an interval adds to zero instead of the
+old sum. The last one also loads its result into the capture chain, which
+shifts one lane a clock towards lane 0 in every clock without a load, so no
+counter or enable sits in a lane. The unload stage is one register behind
+the chain, so the power unit gets lane 0 one clock after the interval's last
+add and then one lane a clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane register
+     - Bits a lane
+   * - active and shadow replica codes
+     - 3 + 3
+   * - lane sums *A*, I and Q
+     - 28 + 28
+   * - capture chain, I and Q
+     - 28 + 28
 
 ``ppy_search_power`` takes one unloaded lane a clock through four stages:
 scale and saturate to 16 bits (and read the lane's old sum), square both
@@ -1907,7 +1956,7 @@ The places where the rule shapes the design:
    * - search peak scanner (``ppy_search_peaks``)
      - the sideband sum and the neighbour compares in separate clocks, and the list update over two clocks
    * - search broadcast (``ppy_search_lanes``)
-     - sample, replica value and pass markers registered together once per segment (32 lanes at 512 lanes)
+     - wiped sample and its triple, replica codes and pass markers registered together once per segment (32 lanes at 512 lanes), then one 28-bit add a lane
 
 Nothing in the RTL divides a signal. A modulo is always a compare and subtract
 against a constant or a per-slot length (the mask index modulo 33, the chip

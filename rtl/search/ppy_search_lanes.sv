@@ -2,10 +2,12 @@
 //
 // Each replayed sample is wiped at the carrier of its segment, and the
 // segment register broadcasts the wiped sample and its triple to its lanes.
-// A lane holds its replica as sign and magnitude, picks one, two, three or
-// four times the sample and adds or subtracts it, so no lane multiplies. At
-// the end of a coherent interval every lane copies its sums into a capture
-// chain, which shifts one lane a clock out to the power unit.
+// A lane keeps its replica value r as v = (r + b) / 2 in 0 to 4, with the
+// bias b = 4 for even and 1 for odd values, and adds v times the sample, so
+// no lane multiplies or subtracts. Each segment also sums its wiped samples,
+// and the unload forms 2 x lane sum - b x segment sum, which is exactly the
+// coherent sum. At the end of an interval every lane copies its sums into a
+// capture chain, which shifts one lane a clock out to the power unit.
 module ppy_search_lanes
   import ppy_pkg::*;
   import ppy_search_pkg::*;
@@ -46,11 +48,10 @@ module ppy_search_lanes
   localparam int TRIPLE_W = WIPED_W + 1;
   localparam int ADDEND_W = WIPED_W + 2;
 
-  // Replica value as the lanes keep it. The magnitude is 0 to MAX_FOLD.
-  typedef struct packed {
-    logic       negate;
-    logic [2:0] magnitude;
-  } lane_code_t;
+  localparam int SEGMENT_W = $clog2(NUM_SEGMENTS);
+
+  // Replica value as the lanes keep it, 0 to MAX_FOLD
+  typedef logic [2:0] lane_code_t;
 
   typedef struct packed {
     logic                           interval_first;
@@ -74,6 +75,13 @@ module ppy_search_lanes
     lane_code_t       replica;
     lane_code_t       shadow_value;
   } segment_stage_t;
+
+  // Segment sums of the wiped sample and the bias they take
+  typedef struct packed {
+    logic                         odd;
+    logic signed [COHERENT_W-1:0] i;
+    logic signed [COHERENT_W-1:0] q;
+  } segment_sum_t;
 
   sample_stage_t stage1_q;
   logic signed [REPLICA_W-1:0] stage1_replica_q[NUM_STREAMS];
@@ -100,8 +108,11 @@ module ppy_search_lanes
   logic [NUM_SEGMENTS-1:0] segment_first_q;
   logic [NUM_SEGMENTS-1:0] segment_last_q;
   logic [NUM_SEGMENTS-1:0] segment_shadow_shift_q;
-  logic [NUM_SEGMENTS-1:0] capture_load_q;
+  logic [NUM_SEGMENTS-1:0] segment_odd_q;
   logic [TAG_W-1:0] add_tag_q;
+  segment_sum_t segment_sum_q[NUM_SEGMENTS];
+  segment_sum_t segment_total_q[NUM_SEGMENTS];
+  logic [NUM_SEGMENTS-1:0] interval_odd_q;
 
   // Lane registers are packed arrays, so synthesis keeps them as flops rather
   // than inferring memories over the flow's size limit.
@@ -112,18 +123,23 @@ module ppy_search_lanes
   coherent_t [NUM_LANES-1:0] sum_q_q;
   coherent_t [NUM_LANES-1:0] capture_i_q;
   coherent_t [NUM_LANES-1:0] capture_q_q;
+  logic unload_start_q;
   logic [LANE_W:0] unload_left_q;
   logic [TAG_W-1:0] unload_tag_q;
+  logic [LANE_W-1:0] drain_lane_q;
+  logic [SEGMENT_W-1:0] drain_segment;
+  segment_sum_t drain_total;
+  logic signed [COHERENT_W-1:0] unload_i_q;
+  logic signed [COHERENT_W-1:0] unload_q_q;
 
-  function automatic lane_code_t encode(logic signed [REPLICA_W-1:0] value);
-    logic signed [REPLICA_W-1:0] magnitude;
-    magnitude = (value < 0) ? -value : value;
-    return '{negate: value < 0, magnitude: magnitude[2:0]};
+  // (r + b) / 2 is r / 2 rounded down plus 1 for odd r and plus 2 for even r
+  function automatic lane_code_t encode(logic [REPLICA_W-1:0] value);
+    return value[REPLICA_W-1:1] + (value[0] ? 3'd1 : 3'd2);
   endfunction
 
   function automatic logic signed [ADDEND_W-1:0] pick(
-      logic [2:0] magnitude, logic signed [WIPED_W-1:0] single, logic signed [TRIPLE_W-1:0] triple);
-    case (magnitude)
+      lane_code_t multiple, logic signed [WIPED_W-1:0] single, logic signed [TRIPLE_W-1:0] triple);
+    case (multiple)
       3'd1: return ADDEND_W'(single);
       3'd2: return ADDEND_W'(single) <<< 1;
       3'd3: return ADDEND_W'(triple);
@@ -132,16 +148,15 @@ module ppy_search_lanes
     endcase
   endfunction
 
-  // Ripple-carry add or subtract, with the negation folded into the carry in.
-  // The lane has most of a clock for it, and a ripple chain is far smaller
-  // than the prefix adder synthesis would build from a plus.
-  function automatic logic [COHERENT_W-1:0] accumulate(
-      logic [COHERENT_W-1:0] sum, logic signed [ADDEND_W-1:0] addend, logic negate);
+  // Ripple-carry add. The lane has most of a clock for it, and a ripple
+  // chain is far smaller than the prefix adder synthesis builds from a plus.
+  function automatic logic [COHERENT_W-1:0] accumulate(logic [COHERENT_W-1:0] sum,
+                                                       logic signed [ADDEND_W-1:0] addend);
     logic [COHERENT_W-1:0] operand;
     logic [COHERENT_W-1:0] result;
     logic carry;
-    operand = COHERENT_W'(addend) ^ {COHERENT_W{negate}};
-    carry   = negate;
+    operand = COHERENT_W'(addend);
+    carry   = 1'b0;
     for (int bit_index = 0; bit_index < COHERENT_W; bit_index++) begin
       result[bit_index] = sum[bit_index] ^ operand[bit_index] ^ carry;
       carry = (sum[bit_index] & operand[bit_index]) |
@@ -221,6 +236,8 @@ module ppy_search_lanes
   for (genvar segment = 0; segment < NUM_SEGMENTS; segment++) begin : g_segment
     logic [1:0] stream;
     multiples_t multiples;
+    logic signed [COHERENT_W-1:0] segment_next_i;
+    logic signed [COHERENT_W-1:0] segment_next_q;
     assign stream = 2'(segment >> split.stream_log);
     if (segment < NUM_SEGMENTS - 1) begin : g_chain_top
       assign chain_top[segment] = ((segment + 1) & ((1 << split.chain_log) - 1)) == 0;
@@ -243,20 +260,19 @@ module ppy_search_lanes
         segment_first_q[segment] <= 1'b0;
         segment_last_q[segment] <= 1'b0;
         segment_shadow_shift_q[segment] <= 1'b0;
-        capture_load_q[segment] <= 1'b0;
       end else begin
         segment_valid_q[segment] <= stage2_valid_q && !flush;
         segment_swap_q[segment] <= stage1_pass_first_q && !flush;
         segment_first_q[segment] <= stage2_valid_q && stage2_interval_first_q && !flush;
         segment_last_q[segment] <= stage2_valid_q && stage2_interval_last_q && !flush;
         segment_shadow_shift_q[segment] <= shadow_shift_q && !flush;
-        capture_load_q[segment] <= segment_last_q[segment] && !flush;
       end
     end
 
     always_ff @(posedge clk) begin
       segment_q[segment].tag <= stage2_tag_q;
       segment_q[segment].multiples <= multiples;
+      segment_odd_q[segment] <= stage2_replica_q[stream][0];
       segment_q[segment].replica <= encode(stage2_replica_q[stream]);
       segment_q[segment].shadow_value <= encode(shadow_value_q[stream]);
     end
@@ -269,6 +285,8 @@ module ppy_search_lanes
       logic [COHERENT_W-1:0] base_q;
       logic signed [ADDEND_W-1:0] addend_i;
       logic signed [ADDEND_W-1:0] addend_q;
+      logic [COHERENT_W-1:0] total_i;
+      logic [COHERENT_W-1:0] total_q;
 
       // Replica chains
       if (LANE == NUM_LANES - 1) begin : g_top
@@ -292,55 +310,85 @@ module ppy_search_lanes
       assign base_i = segment_first_q[segment] ? '0 : sum_i_q[LANE];
       assign base_q = segment_first_q[segment] ? '0 : sum_q_q[LANE];
       assign addend_i = pick(
-          active_q[LANE].magnitude,
+          active_q[LANE],
           segment_q[segment].multiples.single_i,
           segment_q[segment].multiples.triple_i
       );
       assign addend_q = pick(
-          active_q[LANE].magnitude,
+          active_q[LANE],
           segment_q[segment].multiples.single_q,
           segment_q[segment].multiples.triple_q
       );
+      assign total_i = accumulate(base_i, addend_i);
+      assign total_q = accumulate(base_q, addend_q);
 
       always_ff @(posedge clk) begin
-        sum_i_q[LANE] <= accumulate(base_i, addend_i, active_q[LANE].negate);
-        sum_q_q[LANE] <= accumulate(base_q, addend_q, active_q[LANE].negate);
+        sum_i_q[LANE] <= total_i;
+        sum_q_q[LANE] <= total_q;
       end
 
-      // Capture chain, loaded one clock after the last sample of an interval.
-      // It shifts every clock, and zeros enter at the top lane.
+      // Capture chain, loaded with the last sum of an interval and shifted in
+      // every clock without a load. Zeros enter at the top lane.
       always_ff @(posedge clk) begin
-        if (capture_load_q[segment]) begin
-          capture_i_q[LANE] <= sum_i_q[LANE];
-          capture_q_q[LANE] <= sum_q_q[LANE];
+        if (segment_last_q[segment]) begin
+          capture_i_q[LANE] <= total_i;
+          capture_q_q[LANE] <= total_q;
         end else begin
           capture_i_q[LANE] <= (LANE == NUM_LANES - 1) ? '0 : capture_i_q[(LANE+1)%NUM_LANES];
           capture_q_q[LANE] <= (LANE == NUM_LANES - 1) ? '0 : capture_q_q[(LANE+1)%NUM_LANES];
         end
       end
     end
+
+    // Segment sums, restarted and captured with the lanes
+    assign segment_next_i = (segment_first_q[segment] ? '0 : segment_sum_q[segment].i) +
+        COHERENT_W'(segment_q[segment].multiples.single_i);
+    assign segment_next_q = (segment_first_q[segment] ? '0 : segment_sum_q[segment].q) +
+        COHERENT_W'(segment_q[segment].multiples.single_q);
+
+    always_ff @(posedge clk) begin
+      segment_sum_q[segment].i <= segment_next_i;
+      segment_sum_q[segment].q <= segment_next_q;
+      if (segment_first_q[segment]) interval_odd_q[segment] <= segment_odd_q[segment];
+      if (segment_last_q[segment]) begin
+        segment_total_q[segment] <= '{
+            odd: interval_odd_q[segment],
+            i: segment_next_i,
+            q: segment_next_q
+        };
+      end
+    end
   end
 
-  // Unload count and tag
+  // Unload. The lane sum leaving the chain is doubled and its segment's sum
+  // times the bias taken off, one clock before it goes to the power unit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unload_left_q <= '0;
+      unload_start_q <= 1'b0;
+      unload_left_q  <= '0;
     end else begin
+      unload_start_q <= segment_last_q[0] && !flush;
       if (flush) unload_left_q <= '0;
-      else if (capture_load_q[0]) unload_left_q <= (LANE_W + 1)'(NUM_LANES);
+      else if (unload_start_q) unload_left_q <= (LANE_W + 1)'(NUM_LANES);
       else if (unload_left_q != '0) unload_left_q <= unload_left_q - 1'b1;
     end
   end
 
+  assign drain_segment = drain_lane_q[LANE_W-1-:SEGMENT_W];
+  assign drain_total   = segment_total_q[drain_segment];
+
   always_ff @(posedge clk) begin
+    drain_lane_q <= segment_last_q[0] ? '0 : drain_lane_q + 1'b1;
+    unload_i_q <= (capture_i_q[0] <<< 1) - (drain_total.odd ? drain_total.i : drain_total.i <<< 2);
+    unload_q_q <= (capture_q_q[0] <<< 1) - (drain_total.odd ? drain_total.q : drain_total.q <<< 2);
     add_tag_q <= segment_q[0].tag;
-    if (capture_load_q[0]) unload_tag_q <= add_tag_q;
+    if (unload_start_q) unload_tag_q <= add_tag_q;
   end
 
   assign unload_valid = unload_left_q != '0;
   assign unload_lane = LANE_W'(NUM_LANES - 32'(unload_left_q));
   assign unload_tag = unload_tag_q;
-  assign unload_i = capture_i_q[0];
-  assign unload_q = capture_q_q[0];
+  assign unload_i = unload_i_q;
+  assign unload_q = unload_q_q;
 
 endmodule

@@ -1,1 +1,2 @@
 ppy_search_checker.sv
+ppy_search_lanes_checker.sv
