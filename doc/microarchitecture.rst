@@ -1203,10 +1203,13 @@ bound would have to use the carrier sequence, which we do not rely on.
 The sums have no enable, because a lane adds zero while no sample is valid.
 The adder is written as a ripple carry, which synthesis keeps far smaller
 than the prefix adder it builds from a plus, and it fits in the clock with
-room to spare. The first sample of an interval adds to zero instead of the
-old sum. The last one also loads its result into the capture chain, which
-shifts one lane a clock towards lane 0 in every clock without a load, so no
-counter or enable sits in a lane. The unload stage is one register behind
+room to spare. The sums clear in the clock in which the first sample of an
+interval enters the segment register, which is also the clock of the last
+add of the interval before. The first sample then adds to zero, and a clock
+without a sample inside an interval changes nothing. The last add of an
+interval also loads its result into the capture chain, which shifts one
+lane a clock towards lane 0 in every clock without a load, so no counter or
+enable sits in a lane. The unload stage is one register behind
 the chain, so the power unit gets lane 0 one clock after the interval's last
 add and then one lane a clock.
 

@@ -97,6 +97,7 @@ module ppy_search_lanes
   logic signed [REPLICA_W-1:0] stage2_replica_q[NUM_STREAMS];
   logic signed [WIPED_W-1:0] wiped_i_q[NUM_SEGMENTS];
   logic signed [WIPED_W-1:0] wiped_q_q[NUM_SEGMENTS];
+  logic [NUM_SEGMENTS-1:0] sum_clear_q;
 
   logic shadow_shift_q;
   logic signed [REPLICA_W-1:0] shadow_value_q[NUM_STREAMS];
@@ -211,6 +212,14 @@ module ppy_search_lanes
       wiped_i_q[segment] <= level_i * cos_value + level_q * sin_value;
       wiped_q_q[segment] <= level_q * cos_value - level_i * sin_value;
     end
+
+    // The lane sums clear as the first sample of an interval enters the
+    // segment register, which is the clock of the last add of the interval
+    // before, so the first sample adds to zero.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) sum_clear_q[segment] <= 1'b0;
+      else sum_clear_q[segment] <= stage1_valid_q && stage1_q.interval_first && !flush;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -281,8 +290,6 @@ module ppy_search_lanes
       localparam int LANE = segment * SEGMENT_LANES + offset;
       lane_code_t active_in;
       lane_code_t shadow_in;
-      logic [COHERENT_W-1:0] base_i;
-      logic [COHERENT_W-1:0] base_q;
       logic signed [ADDEND_W-1:0] addend_i;
       logic signed [ADDEND_W-1:0] addend_q;
       logic [COHERENT_W-1:0] total_i;
@@ -306,9 +313,7 @@ module ppy_search_lanes
         if (segment_shadow_shift_q[segment]) shadow_q[LANE] <= shadow_in;
       end
 
-      // Coherent sums, restarted by the first sample of an interval
-      assign base_i = segment_first_q[segment] ? '0 : sum_i_q[LANE];
-      assign base_q = segment_first_q[segment] ? '0 : sum_q_q[LANE];
+      // Lane sums
       assign addend_i = pick(
           active_q[LANE],
           segment_q[segment].multiples.single_i,
@@ -319,12 +324,12 @@ module ppy_search_lanes
           segment_q[segment].multiples.single_q,
           segment_q[segment].multiples.triple_q
       );
-      assign total_i = accumulate(base_i, addend_i);
-      assign total_q = accumulate(base_q, addend_q);
+      assign total_i = accumulate(sum_i_q[LANE], addend_i);
+      assign total_q = accumulate(sum_q_q[LANE], addend_q);
 
       always_ff @(posedge clk) begin
-        sum_i_q[LANE] <= total_i;
-        sum_q_q[LANE] <= total_q;
+        sum_i_q[LANE] <= sum_clear_q[segment] ? '0 : total_i;
+        sum_q_q[LANE] <= sum_clear_q[segment] ? '0 : total_q;
       end
 
       // Capture chain, loaded with the last sum of an interval and shifted in
