@@ -1170,6 +1170,22 @@ There are 16 segments (``NUM_SEGMENTS``), so no broadcast register drives
 more than 32 lanes at 512 lanes. Lane *l* takes replica stage *l*, and the
 replica register shifts one stage a clock from the top lane down.
 
+``ppy_search_power`` takes one unloaded lane a clock through four stages:
+scale and saturate to 16 bits (and read the lane's old sum), square both
+components (one 16 × 16 product each), add and drop 7 bits, then the
+saturating add and write back. Each pass in flight owns one of two banks,
+each a ``ppy_ram_1r1w`` of ``NUM_LANES`` × 32. The peak scanner
+(``ppy_search_peaks``) reads the finished bank of one pass while the power
+unit fills the other, forms the cell values (both halves added in sideband
+mode), finds local maxima and updates the list of four peaks in two clocks.
+Candidates leave the scanner at least two clocks apart, so a candidate
+never meets a list that the one before it is still changing. The scanner
+also adds every cell into the noise sum and the cell count.
+
+The unload of one interval takes ``NUM_LANES`` clocks and must end before
+the next interval ends, which is why the ACQ check asks for a coherent
+interval of at least ``NUM_LANES`` + 64 samples.
+
 Lane array
 ~~~~~~~~~~
 
@@ -1225,21 +1241,9 @@ add and then one lane a clock.
    * - capture chain, I and Q
      - 28 + 28
 
-``ppy_search_power`` takes one unloaded lane a clock through four stages:
-scale and saturate to 16 bits (and read the lane's old sum), square both
-components (one 16 × 16 product each), add and drop 7 bits, then the
-saturating add and write back. Each pass in flight owns one of two banks,
-each a ``ppy_ram_1r1w`` of ``NUM_LANES`` × 32. The peak scanner
-(``ppy_search_peaks``) reads the finished bank of one pass while the power
-unit fills the other, forms the cell values (both halves added in sideband
-mode), finds local maxima and updates the list of four peaks in two clocks.
-Candidates leave the scanner at least two clocks apart, so a candidate
-never meets a list that the one before it is still changing. The scanner
-also adds every cell into the noise sum and the cell count.
-
-The unload of one interval takes ``NUM_LANES`` clocks and must end before
-the next interval ends, which is why the ACQ check asks for a coherent
-interval of at least ``NUM_LANES`` + 64 samples.
+At 64 lanes ``make synth-unit UNIT=ppy_search UNIT_LANES=64`` maps the whole
+search to 182,371 cells with a worst setup slack of +333.1 ps at the slow
+corner.
 
 Replica streams
 ~~~~~~~~~~~~~~~
