@@ -1,14 +1,13 @@
 // Lane array: carrier wipe, replica registers, coherent sums and unload
 //
-// Each replayed sample is wiped at the carrier of its segment and reaches the
-// lanes through one register per segment, so no driver sees more than
-// NUM_LANES / 16 lanes. Lane l adds replica stage l times the wiped sample.
-// The replica register is one chain in a main pass and splits into chains of
-// whole segments, each fed by one of the replica streams, in sideband mode
-// and in the post-passes. At the end of a coherent interval every lane copies its sums into a
-// capture chain in one clock, and the chain then shifts out one lane a clock
-// for the power unit. The active replica register takes the shadow at a pass
-// boundary, so passes run back to back.
+// Each replayed sample is wiped at the carrier of its segment, and the
+// segment register broadcasts the wiped sample and its triple to its lanes.
+// A lane keeps its replica value r as v = (r + b) / 2 in 0 to 4, with the
+// bias b = 4 for even and 1 for odd values, and adds v times the sample, so
+// no lane multiplies or subtracts. Each segment also sums its wiped samples,
+// and the unload forms 2 x lane sum - b x segment sum, which is exactly the
+// coherent sum. At the end of an interval every lane copies its sums into a
+// capture chain, which shifts one lane a clock out to the power unit.
 module ppy_search_lanes
   import ppy_pkg::*;
   import ppy_search_pkg::*;
@@ -45,8 +44,14 @@ module ppy_search_lanes
 );
 
   localparam int SEGMENT_LANES = NUM_LANES / NUM_SEGMENTS;
-  localparam int PRODUCT_W = REPLICA_W + WIPED_W;
   localparam int LANE_W = $clog2(NUM_LANES);
+  localparam int TRIPLE_W = WIPED_W + 1;
+  localparam int ADDEND_W = WIPED_W + 2;
+
+  localparam int SEGMENT_W = $clog2(NUM_SEGMENTS);
+
+  // Replica value as the lanes keep it, 0 to MAX_FOLD
+  typedef logic [2:0] lane_code_t;
 
   typedef struct packed {
     logic                           interval_first;
@@ -56,14 +61,27 @@ module ppy_search_lanes
     logic signed [SNAP_LEVEL_W-1:0] q;
   } sample_stage_t;
 
+  // Wiped sample once and three times, zero when no sample is valid
   typedef struct packed {
-    logic                        interval_first;
-    logic [TAG_W-1:0]            tag;
-    logic signed [WIPED_W-1:0]   wiped_i;
-    logic signed [WIPED_W-1:0]   wiped_q;
-    logic signed [REPLICA_W-1:0] replica;
-    logic signed [REPLICA_W-1:0] shadow_value;
+    logic signed [WIPED_W-1:0]  single_i;
+    logic signed [TRIPLE_W-1:0] triple_i;
+    logic signed [WIPED_W-1:0]  single_q;
+    logic signed [TRIPLE_W-1:0] triple_q;
+  } multiples_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    multiples_t       multiples;
+    lane_code_t       replica;
+    lane_code_t       shadow_value;
   } segment_stage_t;
+
+  // Segment sums of the wiped sample and the bias they take
+  typedef struct packed {
+    logic                         odd;
+    logic signed [COHERENT_W-1:0] i;
+    logic signed [COHERENT_W-1:0] q;
+  } segment_sum_t;
 
   sample_stage_t stage1_q;
   logic signed [REPLICA_W-1:0] stage1_replica_q[NUM_STREAMS];
@@ -79,6 +97,7 @@ module ppy_search_lanes
   logic signed [REPLICA_W-1:0] stage2_replica_q[NUM_STREAMS];
   logic signed [WIPED_W-1:0] wiped_i_q[NUM_SEGMENTS];
   logic signed [WIPED_W-1:0] wiped_q_q[NUM_SEGMENTS];
+  logic [NUM_SEGMENTS-1:0] sum_clear_q;
 
   logic shadow_shift_q;
   logic signed [REPLICA_W-1:0] shadow_value_q[NUM_STREAMS];
@@ -87,28 +106,65 @@ module ppy_search_lanes
   segment_stage_t segment_q[NUM_SEGMENTS];
   logic [NUM_SEGMENTS-1:0] segment_valid_q;
   logic [NUM_SEGMENTS-1:0] segment_swap_q;
+  logic [NUM_SEGMENTS-1:0] segment_first_q;
   logic [NUM_SEGMENTS-1:0] segment_last_q;
   logic [NUM_SEGMENTS-1:0] segment_shadow_shift_q;
-  logic [NUM_SEGMENTS-1:0] add_valid_q;
-  logic [NUM_SEGMENTS-1:0] add_first_q;
-  logic [NUM_SEGMENTS-1:0] add_last_q;
+  logic [NUM_SEGMENTS-1:0] segment_odd_q;
   logic [TAG_W-1:0] add_tag_q;
+  segment_sum_t segment_sum_q[NUM_SEGMENTS];
+  segment_sum_t segment_total_q[NUM_SEGMENTS];
+  logic [NUM_SEGMENTS-1:0] interval_odd_q;
 
   // Lane registers are packed arrays, so synthesis keeps them as flops rather
   // than inferring memories over the flow's size limit.
-  typedef logic signed [REPLICA_W-1:0] replica_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [COHERENT_W-1:0] coherent_t;
-  replica_t [NUM_LANES-1:0] active_q;
-  replica_t [NUM_LANES-1:0] shadow_q;
-  product_t [NUM_LANES-1:0] product_i_q;
-  product_t [NUM_LANES-1:0] product_q_q;
+  lane_code_t [NUM_LANES-1:0] active_q;
+  lane_code_t [NUM_LANES-1:0] shadow_q;
   coherent_t [NUM_LANES-1:0] sum_i_q;
   coherent_t [NUM_LANES-1:0] sum_q_q;
   coherent_t [NUM_LANES-1:0] capture_i_q;
   coherent_t [NUM_LANES-1:0] capture_q_q;
-  logic [LANE_W:0] unload_left_q[NUM_SEGMENTS];
+  logic unload_start_q;
+  logic [LANE_W:0] unload_left_q;
   logic [TAG_W-1:0] unload_tag_q;
+  logic [LANE_W-1:0] drain_lane_q;
+  logic [SEGMENT_W-1:0] drain_segment;
+  segment_sum_t drain_total;
+  logic signed [COHERENT_W-1:0] unload_i_q;
+  logic signed [COHERENT_W-1:0] unload_q_q;
+
+  // (r + b) / 2 is r / 2 rounded down plus 1 for odd r and plus 2 for even r
+  function automatic lane_code_t encode(logic [REPLICA_W-1:0] value);
+    return value[REPLICA_W-1:1] + (value[0] ? 3'd1 : 3'd2);
+  endfunction
+
+  function automatic logic signed [ADDEND_W-1:0] pick(
+      lane_code_t multiple, logic signed [WIPED_W-1:0] single, logic signed [TRIPLE_W-1:0] triple);
+    case (multiple)
+      3'd1: return ADDEND_W'(single);
+      3'd2: return ADDEND_W'(single) <<< 1;
+      3'd3: return ADDEND_W'(triple);
+      3'd4: return ADDEND_W'(single) <<< 2;
+      default: return '0;
+    endcase
+  endfunction
+
+  // Ripple-carry add. The lane has most of a clock for it, and a ripple
+  // chain is far smaller than the prefix adder synthesis builds from a plus.
+  function automatic logic [COHERENT_W-1:0] accumulate(logic [COHERENT_W-1:0] sum,
+                                                       logic signed [ADDEND_W-1:0] addend);
+    logic [COHERENT_W-1:0] operand;
+    logic [COHERENT_W-1:0] result;
+    logic carry;
+    operand = COHERENT_W'(addend);
+    carry   = 1'b0;
+    for (int bit_index = 0; bit_index < COHERENT_W; bit_index++) begin
+      result[bit_index] = sum[bit_index] ^ operand[bit_index] ^ carry;
+      carry = (sum[bit_index] & operand[bit_index]) |
+          (carry & (sum[bit_index] ^ operand[bit_index]));
+    end
+    return result;
+  endfunction
 
   // Carrier phase is 0 at the first sample of every pass
   for (genvar segment = 0; segment < NUM_SEGMENTS; segment++) begin : g_phase
@@ -156,6 +212,14 @@ module ppy_search_lanes
       wiped_i_q[segment] <= level_i * cos_value + level_q * sin_value;
       wiped_q_q[segment] <= level_q * cos_value - level_i * sin_value;
     end
+
+    // The lane sums clear as the first sample of an interval enters the
+    // segment register, which is the clock of the last add of the interval
+    // before, so the first sample adds to zero.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) sum_clear_q[segment] <= 1'b0;
+      else sum_clear_q[segment] <= stage1_valid_q && stage1_q.interval_first && !flush;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,53 +244,56 @@ module ppy_search_lanes
   // opens a pass, so the active register loads the shadow after this one.
   for (genvar segment = 0; segment < NUM_SEGMENTS; segment++) begin : g_segment
     logic [1:0] stream;
+    multiples_t multiples;
+    logic signed [COHERENT_W-1:0] segment_next_i;
+    logic signed [COHERENT_W-1:0] segment_next_q;
     assign stream = 2'(segment >> split.stream_log);
     if (segment < NUM_SEGMENTS - 1) begin : g_chain_top
       assign chain_top[segment] = ((segment + 1) & ((1 << split.chain_log) - 1)) == 0;
     end
 
+    // Lanes add zero while no sample is valid, so the sums need no enable
+    assign multiples = stage2_valid_q ?
+        '{
+            single_i: wiped_i_q[segment],
+            triple_i: TRIPLE_W'(wiped_i_q[segment]) + (TRIPLE_W'(wiped_i_q[segment]) <<< 1),
+            single_q: wiped_q_q[segment],
+            triple_q: TRIPLE_W'(wiped_q_q[segment]) + (TRIPLE_W'(wiped_q_q[segment]) <<< 1)
+        }
+        : '0;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         segment_valid_q[segment] <= 1'b0;
         segment_swap_q[segment] <= 1'b0;
+        segment_first_q[segment] <= 1'b0;
         segment_last_q[segment] <= 1'b0;
         segment_shadow_shift_q[segment] <= 1'b0;
-        add_valid_q[segment] <= 1'b0;
-        add_last_q[segment] <= 1'b0;
-        unload_left_q[segment] <= '0;
       end else begin
         segment_valid_q[segment] <= stage2_valid_q && !flush;
         segment_swap_q[segment] <= stage1_pass_first_q && !flush;
+        segment_first_q[segment] <= stage2_valid_q && stage2_interval_first_q && !flush;
         segment_last_q[segment] <= stage2_valid_q && stage2_interval_last_q && !flush;
         segment_shadow_shift_q[segment] <= shadow_shift_q && !flush;
-        add_valid_q[segment] <= segment_valid_q[segment] && !flush;
-        add_last_q[segment] <= segment_last_q[segment] && !flush;
-        if (flush) unload_left_q[segment] <= '0;
-        else if (add_last_q[segment]) unload_left_q[segment] <= (LANE_W + 1)'(NUM_LANES);
-        else if (unload_left_q[segment] != '0)
-          unload_left_q[segment] <= unload_left_q[segment] - 1'b1;
       end
     end
 
     always_ff @(posedge clk) begin
-      segment_q[segment].interval_first <= stage2_interval_first_q;
       segment_q[segment].tag <= stage2_tag_q;
-      segment_q[segment].wiped_i <= wiped_i_q[segment];
-      segment_q[segment].wiped_q <= wiped_q_q[segment];
-      segment_q[segment].replica <= stage2_replica_q[stream];
-      segment_q[segment].shadow_value <= shadow_value_q[stream];
-      add_first_q[segment] <= segment_q[segment].interval_first;
+      segment_q[segment].multiples <= multiples;
+      segment_odd_q[segment] <= stage2_replica_q[stream][0];
+      segment_q[segment].replica <= encode(stage2_replica_q[stream]);
+      segment_q[segment].shadow_value <= encode(shadow_value_q[stream]);
     end
 
     for (genvar offset = 0; offset < SEGMENT_LANES; offset++) begin : g_lane
       localparam int LANE = segment * SEGMENT_LANES + offset;
-      logic signed [ REPLICA_W-1:0] active_in;
-      logic signed [ REPLICA_W-1:0] shadow_in;
-      logic signed [COHERENT_W-1:0] product_i;
-      logic signed [COHERENT_W-1:0] product_q;
-      logic signed [ PRODUCT_W-1:0] replica_wide;
-      logic signed [COHERENT_W-1:0] total_i;
-      logic signed [COHERENT_W-1:0] total_q;
+      lane_code_t active_in;
+      lane_code_t shadow_in;
+      logic signed [ADDEND_W-1:0] addend_i;
+      logic signed [ADDEND_W-1:0] addend_q;
+      logic [COHERENT_W-1:0] total_i;
+      logic [COHERENT_W-1:0] total_q;
 
       // Replica chains
       if (LANE == NUM_LANES - 1) begin : g_top
@@ -246,46 +313,87 @@ module ppy_search_lanes
         if (segment_shadow_shift_q[segment]) shadow_q[LANE] <= shadow_in;
       end
 
-      // Products, then the coherent sums one clock later
-      assign replica_wide = PRODUCT_W'(active_q[LANE]);
+      // Lane sums
+      assign addend_i = pick(
+          active_q[LANE],
+          segment_q[segment].multiples.single_i,
+          segment_q[segment].multiples.triple_i
+      );
+      assign addend_q = pick(
+          active_q[LANE],
+          segment_q[segment].multiples.single_q,
+          segment_q[segment].multiples.triple_q
+      );
+      assign total_i = accumulate(sum_i_q[LANE], addend_i);
+      assign total_q = accumulate(sum_q_q[LANE], addend_q);
 
       always_ff @(posedge clk) begin
-        if (segment_valid_q[segment]) begin
-          product_i_q[LANE] <= replica_wide * PRODUCT_W'(segment_q[segment].wiped_i);
-          product_q_q[LANE] <= replica_wide * PRODUCT_W'(segment_q[segment].wiped_q);
-        end
+        sum_i_q[LANE] <= sum_clear_q[segment] ? '0 : total_i;
+        sum_q_q[LANE] <= sum_clear_q[segment] ? '0 : total_q;
       end
 
-      assign product_i = COHERENT_W'(product_i_q[LANE]);
-      assign product_q = COHERENT_W'(product_q_q[LANE]);
-      assign total_i   = add_first_q[segment] ? product_i : sum_i_q[LANE] + product_i;
-      assign total_q   = add_first_q[segment] ? product_q : sum_q_q[LANE] + product_q;
-
+      // Capture chain, loaded with the last sum of an interval and shifted in
+      // every clock without a load. Zeros enter at the top lane.
       always_ff @(posedge clk) begin
-        if (add_valid_q[segment]) begin
-          sum_i_q[LANE] <= total_i;
-          sum_q_q[LANE] <= total_q;
-        end
-        if (add_last_q[segment]) begin
+        if (segment_last_q[segment]) begin
           capture_i_q[LANE] <= total_i;
           capture_q_q[LANE] <= total_q;
-        end else if (unload_left_q[segment] != '0) begin
+        end else begin
           capture_i_q[LANE] <= (LANE == NUM_LANES - 1) ? '0 : capture_i_q[(LANE+1)%NUM_LANES];
           capture_q_q[LANE] <= (LANE == NUM_LANES - 1) ? '0 : capture_q_q[(LANE+1)%NUM_LANES];
         end
       end
     end
+
+    // Segment sums, restarted and captured with the lanes
+    assign segment_next_i = (segment_first_q[segment] ? '0 : segment_sum_q[segment].i) +
+        COHERENT_W'(segment_q[segment].multiples.single_i);
+    assign segment_next_q = (segment_first_q[segment] ? '0 : segment_sum_q[segment].q) +
+        COHERENT_W'(segment_q[segment].multiples.single_q);
+
+    always_ff @(posedge clk) begin
+      segment_sum_q[segment].i <= segment_next_i;
+      segment_sum_q[segment].q <= segment_next_q;
+      if (segment_first_q[segment]) interval_odd_q[segment] <= segment_odd_q[segment];
+      if (segment_last_q[segment]) begin
+        segment_total_q[segment] <= '{
+            odd: interval_odd_q[segment],
+            i: segment_next_i,
+            q: segment_next_q
+        };
+      end
+    end
   end
+
+  // Unload. The lane sum leaving the chain is doubled and its segment's sum
+  // times the bias taken off, one clock before it goes to the power unit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unload_start_q <= 1'b0;
+      unload_left_q  <= '0;
+    end else begin
+      unload_start_q <= segment_last_q[0] && !flush;
+      if (flush) unload_left_q <= '0;
+      else if (unload_start_q) unload_left_q <= (LANE_W + 1)'(NUM_LANES);
+      else if (unload_left_q != '0) unload_left_q <= unload_left_q - 1'b1;
+    end
+  end
+
+  assign drain_segment = drain_lane_q[LANE_W-1-:SEGMENT_W];
+  assign drain_total   = segment_total_q[drain_segment];
 
   always_ff @(posedge clk) begin
+    drain_lane_q <= segment_last_q[0] ? '0 : drain_lane_q + 1'b1;
+    unload_i_q <= (capture_i_q[0] <<< 1) - (drain_total.odd ? drain_total.i : drain_total.i <<< 2);
+    unload_q_q <= (capture_q_q[0] <<< 1) - (drain_total.odd ? drain_total.q : drain_total.q <<< 2);
     add_tag_q <= segment_q[0].tag;
-    if (add_last_q[0]) unload_tag_q <= add_tag_q;
+    if (unload_start_q) unload_tag_q <= add_tag_q;
   end
 
-  assign unload_valid = unload_left_q[0] != '0;
-  assign unload_lane = LANE_W'(NUM_LANES - 32'(unload_left_q[0]));
+  assign unload_valid = unload_left_q != '0;
+  assign unload_lane = LANE_W'(NUM_LANES - 32'(unload_left_q));
   assign unload_tag = unload_tag_q;
-  assign unload_i = capture_i_q[0];
-  assign unload_q = capture_q_q[0];
+  assign unload_i = unload_i_q;
+  assign unload_q = unload_q_q;
 
 endmodule
