@@ -48,8 +48,6 @@ module ppy_search_lanes
   localparam int TRIPLE_W = WIPED_W + 1;
   localparam int ADDEND_W = WIPED_W + 2;
 
-  localparam int SEGMENT_W = $clog2(NUM_SEGMENTS);
-
   // Replica value as the lanes keep it, 0 to MAX_FOLD
   typedef logic [2:0] lane_code_t;
 
