@@ -6,7 +6,11 @@ it. Each row is a fault they showed with a concrete case, the fix that went
 into the architecture, and the test or run that covers it. A second review
 of the plan added the rows marked R2. The rows marked R3 record faults in
 the loop arithmetic found after the loops unit was built, and the row
-marked L1 a fault found in later work on the search, in the same form.
+marked L1 a fault found in later work on the search, in the same form. The
+changes those rows brought, and the lane array that adds instead of
+multiplying, were reviewed again in the same way, and the rows marked R4
+are what that review found. The lane array and the block schedule gave no
+fault.
 
 .. list-table::
    :header-rows: 1
@@ -238,3 +242,50 @@ marked L1 a fault found in later work on the search, in the same form.
        codes at sub-lane offsets at spc 1 and 2, handoff within a quarter
        chip), ``tb-acq_handoff_spc1``, and the code refinement field of
        every record in ``test-search``.
+   * - R4-1
+     - A truncated dump advances *F* by the mean of the old and rescaled
+       rate, ρ (*N* + *N*\ :sub:`next`) / 2, but the new interval's middle
+       lies only *M* + (*N*\ :sub:`next` - *N*) / 2 samples past the old
+       one, where *M* is the truncated length. On L1 at 51 Hz/s with tcoh
+       20 ms and a 10 Hz PLL, a code-epoch RECFG of a bandwidth 1 ms into an
+       interval leaves *F* 0.97 Hz high for the whole next interval, and a
+       model of the loop gives an 11.6 degree peak phase error (0.17 degree
+       with the right advance). At tcoh 100 ms and 1 Hz the step is 5 Hz
+       and the loop slips.
+     - high
+     - None yet. The fix is to advance *F* by
+       R' (2\ *M* + *N*\ :sub:`next` - *N*) / (2\ *N*) with *M* taken from
+       the dump's epoch time and the previous one, one more ratio operation.
+       It is a known issue.
+     - None yet. The continuity runs swap only on interval ends.
+   * - R4-2
+     - The spacing factor σ = 2 - 2Δ fits a BPSK correlation, but BOC(1,1)
+       and TMBOC channels are tracked with a BOC replica, whose main lobe
+       1 - 3\|τ\| gives the discriminator slope 3 / (2 - 6Δ). For E1C at
+       40 samples a chip with an early spacing of 4 samples the loop gain is
+       3.9 times too high, and a model of the loop gives 4.8 times Bn at
+       Bn·T = 0.1 and an unstable loop at 0.5. From 14 samples on the BOC
+       slope changes sign.
+     - high
+     - None yet. The fix is to carry the modulation in the dump, use
+       σ = (2 - 6Δ) / 3 for BOC and reject spacings beyond the BOC linear
+       range. It is a known issue.
+     - None yet. ``test-loops-dll-spacing`` measures BPSK only.
+   * - R4-3
+     - The correction table and the bandwidth measurements apply an update
+       from the first sample of the next interval, but the NCO takes it from
+       the next block, up to 1,024 samples later. At 1 ms a model gives
+       1.040 times Bn at Bn·T = 0.5. With the shortest interval the
+       specification admits (1,023 chips at 2 samples a chip, one period,
+       2,046 samples) it gives 2.88 times Bn at 0.5.
+     - medium
+     - None yet. Either design the table for the worst lag of 1,024 / *N*
+       or lower the Bn·T limit for short intervals. It is a known issue.
+     - None yet.
+   * - R4-4
+     - The worked example of the code refinement uses a lane rate
+       *R*\ :sub:`b` and an input rate *R*\ :sub:`in` that no single ACQ
+       can produce together, so a directed test cannot be built from it.
+     - low
+     - None yet. The example shows the arithmetic only.
+     - None.

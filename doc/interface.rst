@@ -1879,7 +1879,9 @@ equals the code error for early and late taps one chip apart. With taps
 closer together the discriminator slope is lower by the factor
 1 / (2 - 2Δ), where Δ = *d*\ :sub:`1` × ``code_rate`` / 2\ :sup:`32` is the
 early spacing in chips. The DLL gains carry the inverse factor (see Gains),
-so the code loop runs at its commanded bandwidth at every spacing.
+so the code loop of a BPSK signal runs at its commanded bandwidth at
+every spacing. The BOC(1,1) and TMBOC replicas have the steeper slope
+3 / (2 - 6Δ), which the factor does not cover.
 
 Gains
 ~~~~~
