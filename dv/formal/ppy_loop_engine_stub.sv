@@ -19,8 +19,12 @@ module ppy_loop_engine
     input  logic         [          BW_W-1:0] start_fll_bw,
     input  logic         [          BW_W-1:0] start_dll_bw,
     input  logic         [TCOH_SAMPLES_W-1:0] start_samples,
+    input  logic         [TCOH_SAMPLES_W-1:0] start_next_samples,
+    input  logic         [              20:0] start_spacing_product,
     input  logic         [              31:0] start_ratio,
     input  logic                              start_wiped,
+    input  logic                              start_truncated,
+    input  logic                              start_same_interval,
     input  loop_state_t                       start_state,
     input  logic                              start_fll_enable,
 
