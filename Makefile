@@ -43,11 +43,13 @@ elab:
 	BUILD_DIR=$(BUILD)/elab $(YOSYS) -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl && echo "elab: no latch, loop, undriven or multiply driven net"
 
 # Self-checking tests
-# The shared top-level testbench builds first so parallel runs do not race on
-# it. With TB_COVERAGE=1 the top-level tests run on the coverage builds, and
-# their data is cleared first so make coverage never merges an older run.
+# The shared top-level testbench, and the loops unit model that four suite
+# entries run, build first so parallel runs do not race on them. With
+# TB_COVERAGE=1 the top-level tests run on the coverage builds, and their
+# data is cleared first so make coverage never merges an older run.
 test:
 	@$(MAKE) --no-print-directory tb-build >/dev/null
+	@$(MAKE) --no-print-directory test-loops-build >/dev/null
 	@$(if $(filter 1,$(TB_COVERAGE)),rm -rf $(BUILD)/coverage/data)
 	@BUILD=$(BUILD) SUITE_JOBS=$${SUITE_JOBS:-$$(nproc)} bash dv/run_suite.sh dv/tests/cases/suite.txt
 

@@ -29,9 +29,16 @@ test-code-mem: test-code-mem-build
 	$(BUILD)/unit/code_mem/Vppy_code_mem_tb $(RUN_FLAGS) +verilator+seed+1
 	$(BUILD)/unit/code_mem/Vppy_code_mem_tb $(RUN_FLAGS) +verilator+seed+7
 
-# Loops, against the C++ reference of the loop arithmetic
-test-loops-build:
+# Loops, against the C++ reference of the loop arithmetic. The model is a file
+# target because four suite entries run it in parallel and must not rebuild
+# it over each other.
+LOOPS_UNIT_SOURCES := $(wildcard $(RTL)/common/* $(RTL)/loops/*) dv/unit/loops/tb_loops.sv \
+  dv/unit/loops/loops_model.cpp
+
+$(BUILD)/unit/loops/Vtb_loops: $(LOOPS_UNIT_SOURCES)
 	$(call unit_build,loops,tb_loops,$(COMMON_F) -F $(RTL)/loops/loops.f -F $(RTL)/loops/loops_checkers.f dv/unit/loops/tb_loops.sv dv/unit/loops/loops_model.cpp)
+
+test-loops-build: $(BUILD)/unit/loops/Vtb_loops
 
 test-loops: test-loops-main test-loops-dll-spacing test-loops-transient
 
