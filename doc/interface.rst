@@ -2120,9 +2120,9 @@ late sums follow the straight flanks of the correlation triangle, so the
 discriminator stays linear over the impulse. With the FLL on, the impulse
 reaches the FLL through the change of the prompt phase, and the expected
 figure is that of the same impulse through the filter in real arithmetic with
-the gains of the reference model. The FLL treats every step of the prompt
-phase as a frequency error, so with the assist on the noise bandwidth to
-phase noise is far above the PLL's own.
+the gains of the reference model. The figures this gives cannot be the
+noise bandwidth of a working loop, so the impulse method does not fit the
+FLL path, and the assisted loop's noise bandwidth is not characterized yet.
 
 The phase continuity figures are from ``make test-loops-continuity`` and
 ``make test-loops-transient``. The run takes a noise-free carrier at 51 Hz/s through tcoh 1, 20 and 100 ms,
