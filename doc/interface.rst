@@ -105,9 +105,15 @@ Block schedule
 
 Every block runs the same fixed schedule on ``core_clk``. We count clocks
 from clock 0, the clock in which the ingress takes the block's last sample
-(sample time 1,024\ *b* + 1,023) from its FIFO. The delay from that
-sample's ``fe_clk`` edge to clock 0 depends on the phase of the two clocks
-and on the FIFO's fill, so it is not fixed.
+(sample time 1,024\ *b* + 1,023) from its FIFO. The FIFO's write pointer
+reaches the core through two synchronizer flops, and the core takes a
+sample in the clock after the pointer shows it. While the FIFO holds no
+older sample, a sample written at an ``fe_clk`` edge is therefore taken at
+the third ``core_clk`` edge after it, or at the fourth when the two edges
+coincide. In silicon a synchronizer that resolves late adds one clock. The take of one sample therefore moves
+against its ``fe_clk`` edge by at most two clocks from one sample to the
+next. After a core reset, or while older samples wait, the delay is longer
+and is not fixed.
 
 .. list-table::
    :header-rows: 1
