@@ -6,10 +6,10 @@
 #
 # Each proof applies its row of dv/mutants/mutants.tsv to a copy of rtl/
 # (gate) and compares it with rtl/ (gold) using eqy and the .eqy file in
-# dv/mutants/proofs/<id>/. The unchanged correlator submodules are black
+# dv/mutants/proofs/<id>/. The unchanged submodules are black
 # boxes, which is sound because they are the same in both designs.
 
-PROOF_IDS := M16 M17 M18
+PROOF_IDS := M16 M17 M18 M31
 PROOF_BUILD = $(BUILD)/mutant_proofs
 PROOF_JOBS ?= 2
 EQY ?= eqy
