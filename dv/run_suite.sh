@@ -5,12 +5,14 @@
 set -u
 suite=$1
 known=dv/tests/cases/known_failures.txt
+times=${SUITE_TIMES:-dv/suite_times.txt}
 results=${BUILD:-build}/results
 mkdir -p "$results"
 jobs=${SUITE_JOBS:-2}
 
 run_one() {
-  local name=$1 target=$2 log=$results/$1.log
+  local name=$1 target=$2 log=$results/$1.log start=$SECONDS
+  rm -f "$results/$name.time"
   if timeout "${TEST_TIMEOUT:-1800}" make --no-print-directory "$target" >"$log" 2>&1 &&
      grep -Eq '^[A-Za-z]*:? *[1-9][0-9]* passed, 0 failed' "$log" &&
      ! grep -Eq 'passed, [1-9][0-9]* failed' "$log"; then
@@ -18,14 +20,22 @@ run_one() {
   else
     echo fail >"$results/$name.status"
   fi
+  echo $((SECONDS - start)) >"$results/$name.time"
 }
 export -f run_one
 export results
 
-while read -r name target; do
-  [[ -z ${name:-} || $name == \#* ]] && continue
-  printf '%s %s\n' "$name" "$target"
-done <"$suite" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"'
+# Longest entries start first, by the times of an earlier run. An entry with
+# no recorded time is taken as the longest, so a new test never ends up alone
+# at the tail of the run.
+entries() {
+  while read -r name target; do
+    [[ -z ${name:-} || $name == \#* ]] && continue
+    seconds=$(awk -v n="$name" '$1 == n {print $2}' "$times" 2>/dev/null)
+    printf '%s %s %s\n' "${seconds:-999999}" "$name" "$target"
+  done <"$suite" | sort -s -k1,1nr | cut -d' ' -f2-
+}
+entries | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"'
 
 passed=0 failed=0 expected=0
 while read -r name target; do
@@ -45,6 +55,12 @@ while read -r name target; do
     tail -n 20 "$results/$name.log" | sed 's/^/    /'
   fi
 done <"$suite"
+
+# Wall time of each entry, longest first, in the form of the times file
+while read -r name _; do
+  [[ -z ${name:-} || $name == \#* ]] && continue
+  printf '%s %s\n' "$name" "$(cat "$results/$name.time" 2>/dev/null || echo unknown)"
+done <"$suite" | sort -k2,2nr >"$results/times.txt"
 
 echo "$expected known failures"
 echo "$passed passed, $failed failed"

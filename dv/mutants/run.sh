@@ -5,18 +5,22 @@ table=$1
 work=${BUILD:-build}/mutants
 mkdir -p "$work"
 
-run_row() {
+mutate_and_test() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 waiver=$7
   local copy=$work/$id status
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl "$copy/rtl"
+  # The copy runs make in a tree laid out like the repository, so the model is
+  # verilated from the same relative paths as the tests' own build and a
+  # compiler cache can reuse every object that the fault leaves unchanged.
+  for entry in Makefile dv syn; do ln -s "$root/$entry" "$copy/$entry"; done
   # The drawn line may have moved since the draw; a line whose text is gone or no longer unique breaks the row
   if ! OLD="$old" NEW="$new" python3 dv/mutants/apply.py "$copy/$file" "$line"; then
     echo "$id BROKEN: $file no longer holds the drawn line once"
     return
   fi
-  if ! make --no-print-directory RTL="$copy/rtl" BUILD="$copy/build" $MUTANT_MAKE_VARS "$test-build" >"$copy/build.log" 2>&1; then
+  if ! make -C "$copy" --no-print-directory RTL=rtl BUILD=build $MUTANT_MAKE_VARS "$test-build" >"$copy/build.log" 2>&1; then
     echo "$id BROKEN: the mutant does not build (not a kill)"
     return
   fi
@@ -26,7 +30,7 @@ run_row() {
   local quick
   quick=$(quick_vars "$test")
   if [[ -n $quick ]]; then
-    timeout "${MUTANT_TIMEOUT:-900}" make --no-print-directory RTL="$copy/rtl" BUILD="$copy/build" \
+    timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory RTL=rtl BUILD=build \
       $MUTANT_MAKE_VARS $quick "$test" >"$copy/test.log" 2>&1
     status=$?
     if [[ $status -ne 124 ]] && { [[ $status -ne 0 ]] ||
@@ -37,7 +41,7 @@ run_row() {
       return
     fi
   fi
-  timeout "${MUTANT_TIMEOUT:-900}" make --no-print-directory RTL="$copy/rtl" BUILD="$copy/build" $MUTANT_MAKE_VARS "$test" >"$copy/test.log" 2>&1
+  timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory RTL=rtl BUILD=build $MUTANT_MAKE_VARS "$test" >"$copy/test.log" 2>&1
   status=$?
   if [[ $status -eq 124 ]]; then
     echo "$id TIMEOUT: wall-clock limit reached (not a kill)"
@@ -58,26 +62,50 @@ run_row() {
   fi
   rm -rf "$copy/rtl" "$copy/build"
 }
+# Wall time of each row, for the record of a run
+run_row() {
+  local start=$SECONDS
+  mutate_and_test "$@"
+  echo $((SECONDS - start)) >"$work/$1.time"
+}
+
 # Make variables that narrow a test to its first run
 quick_vars() {
   case $1 in
     test-host) echo "HOST_SEEDS=1" ;;
+    test-loops) echo "LOOPS_RUNS=main LOOPS_MAIN_SEEDS=1" ;;
     test-chan-mgr) echo "CHAN_MGR_SEEDS=1 CHAN_MGR_FULL_SEEDS=" ;;
     test-correlator) echo "CORRELATOR_RUNS=small:+seed=1" ;;
     test-sec-sync) echo "SEC_SYNC_SEEDS=1" ;;
   esac
 }
-export -f quick_vars run_row
-export work
+export -f quick_vars mutate_and_test run_row
+root=$(pwd)
+export work root
 
 # Extra make variables for every build and test, such as the C++ optimization
 # levels of the Verilator builds (OPT_FAST, OPT_SLOW, OPT_GLOBAL)
 export MUTANT_MAKE_VARS=${MUTANT_MAKE_VARS:-}
 
+# Rows whose test took longest in the suite's last recorded times start first.
+# A test with no recorded time counts as the longest.
+declare -A seconds
+while read -r name target; do
+  [[ -z ${name:-} || $name == \#* ]] && continue
+  recorded=$(awk -v n="$name" '$1 == n {print $2}' dv/suite_times.txt 2>/dev/null)
+  [[ -n $recorded ]] && seconds[$target]=$recorded
+done <dv/tests/cases/suite.txt
+
 results=$work/results.txt
 grep -v '^#' "$table" | awk -F'\t' 'NF >= 8' |
   while IFS=$'\t' read -r id unit file line class old new test waiver; do
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:-}"
+    printf '%s\t%s\n' "${seconds[$test]:-999999}" "$id"
+  done | sort -s -k1,1nr | cut -f2 |
+  while read -r order; do
+    awk -F'\t' -v id="$order" '$1 == id' "$table" |
+      while IFS=$'\t' read -r id unit file line class old new test waiver; do
+        printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:-}"
+      done
   done | xargs -0 -n 7 -P "${MUTANT_JOBS:-$(nproc)}" bash -c 'run_row "$@"' _ | sort | tee "$results"
 
 total=$(wc -l <"$results")

@@ -40,11 +40,19 @@ $(BUILD)/unit/loops/Vtb_loops: $(LOOPS_UNIT_SOURCES)
 
 test-loops-build: $(BUILD)/unit/loops/Vtb_loops
 
-test-loops: test-loops-main test-loops-dll-spacing test-loops-transient
+# The mutant run narrows test-loops to its first run with LOOPS_RUNS=main LOOPS_MAIN_SEEDS=1
+LOOPS_RUNS ?= main dll-spacing transient
+LOOPS_MAIN_SEEDS ?= 1 4
+
+test-loops: $(addprefix test-loops-,$(LOOPS_RUNS))
+
+define loops_main_run
+	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+$(1) +table=dv/unit/loops/loop_gain_table.csv
+
+endef
 
 test-loops-main: test-loops-build
-	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv
-	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+4 +table=dv/unit/loops/loop_gain_table.csv
+	$(foreach seed,$(LOOPS_MAIN_SEEDS),$(call loops_main_run,$(seed)))
 
 # DLL noise bandwidth at half a chip early-late spacing
 test-loops-dll-spacing: test-loops-build
