@@ -11,27 +11,29 @@ mkdir -p "$results"
 jobs=${SUITE_JOBS:-2}
 
 run_one() {
-  local name=$1 target=$2 log=$results/$1.log start=$SECONDS
+  local name=$1 target=$2 log=$results/$1.log start=$SECONDS code TIMEFORMAT='%U %S'
   rm -f "$results/$name.time"
-  if timeout "${TEST_TIMEOUT:-1800}" make --no-print-directory "$target" >"$log" 2>&1 &&
+  { time timeout "${TEST_TIMEOUT:-1800}" make --no-print-directory "$target" >"$log" 2>&1; } 2>"$results/$name.cpu"
+  code=$?
+  if [[ $code -eq 0 ]] &&
      grep -Eq '^[A-Za-z]*:? *[1-9][0-9]* passed, 0 failed' "$log" &&
      ! grep -Eq 'passed, [1-9][0-9]* failed' "$log"; then
     echo pass >"$results/$name.status"
   else
     echo fail >"$results/$name.status"
   fi
-  echo $((SECONDS - start)) >"$results/$name.time"
+  echo $((SECONDS - start)) "$(awk '{printf "%.0f", $1 + $2}' "$results/$name.cpu")" >"$results/$name.time"
 }
 export -f run_one
 export results
 
-# Longest entries start first, by the times of an earlier run. An entry with
+# Longest entries start first, by the CPU seconds of an earlier run. An entry with
 # no recorded time is taken as the longest, so a new test never ends up alone
 # at the tail of the run.
 entries() {
   while read -r name target; do
     [[ -z ${name:-} || $name == \#* ]] && continue
-    seconds=$(awk -v n="$name" '$1 == n {print $2}' "$times" 2>/dev/null)
+    seconds=$(awk -v n="$name" '$1 == n {print $3}' "$times" 2>/dev/null)
     printf '%s %s %s\n' "${seconds:-999999}" "$name" "$target"
   done <"$suite" | sort -s -k1,1nr | cut -d' ' -f2-
 }
@@ -56,11 +58,11 @@ while read -r name target; do
   fi
 done <"$suite"
 
-# Wall time of each entry, longest first, in the form of the times file
+# Wall and CPU seconds of each entry, longest first, in the form of the times file
 while read -r name _; do
   [[ -z ${name:-} || $name == \#* ]] && continue
   printf '%s %s\n' "$name" "$(cat "$results/$name.time" 2>/dev/null || echo unknown)"
-done <"$suite" | sort -k2,2nr >"$results/times.txt"
+done <"$suite" | sort -k3,3nr >"$results/times.txt"
 
 echo "$expected known failures"
 echo "$passed passed, $failed failed"

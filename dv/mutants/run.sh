@@ -87,12 +87,12 @@ export work root
 # levels of the Verilator builds (OPT_FAST, OPT_SLOW, OPT_GLOBAL)
 export MUTANT_MAKE_VARS=${MUTANT_MAKE_VARS:-}
 
-# Rows whose test took longest in the suite's last recorded times start first.
+# Rows whose test took the most CPU time in the suite's recorded times start first.
 # A test with no recorded time counts as the longest.
 declare -A seconds
 while read -r name target; do
   [[ -z ${name:-} || $name == \#* ]] && continue
-  recorded=$(awk -v n="$name" '$1 == n {print $2}' dv/suite_times.txt 2>/dev/null)
+  recorded=$(awk -v n="$name" '$1 == n {print $3}' dv/suite_times.txt 2>/dev/null)
   [[ -n $recorded ]] && seconds[$target]=$recorded
 done <dv/tests/cases/suite.txt
 
