@@ -556,8 +556,9 @@ Checks: channel below ``NUM_CHANNELS`` (``BAD_CHANNEL``); descriptor
 samples per chip not 0 (``BAD_DESCRIPTOR``); from_acq tag in the result
 table (``TAG_NOT_FOUND``); from_acq descriptor index equal to the ACQ's
 (``BAD_DESCRIPTOR``); code length 1 to 16,383, slot × 2,048 + length at
-most 524,288 and chip below length (``BAD_CODE``); d1 ≤ d2
-(``BAD_SPACING``); tcoh at least 1 and tcoh_samples = tcoh × len × samples
+most 524,288 and chip below length (``BAD_CODE``); d1 ≤ d2, and 3 × d1
+below the samples per chip when the descriptor's modulation is BOC(1,1) or
+TMBOC (``BAD_SPACING``); tcoh at least 1 and tcoh_samples = tcoh × len × samples
 per chip at most 4,092,000 (``BAD_TCOH``); each bandwidth × tcoh_samples at
 most 163,680,000 (``BAD_BANDWIDTH``); code rate, computed exactly
 without wrapping, between 1 and 2\ :sup:`31` - 1 and at most len × 2\ :sup:`22`,
@@ -571,6 +572,7 @@ RECFG (0x05)
 ARG0 bit 8 selects the secondary-epoch condition. The shadow is the active
 settings with d1, d2, tcoh and the three bandwidths replaced. Checks:
 channel (``BAD_CHANNEL``), channel not idle (``BAD_STATE``), d1 ≤ d2
+and the BOC spacing limit of TRK with the channel's descriptor
 (``BAD_SPACING``), tcoh (``BAD_TCOH``, with the channel's length and
 descriptor), bandwidths against the new tcoh (``BAD_BANDWIDTH``), syncing
 with a different tcoh (``SYNC_TCOH``), secondary-epoch condition without a
@@ -1687,6 +1689,8 @@ recorded but not used by the loops.
      - early tap spacing *d*\ :sub:`1` in input samples (u5) in force for the interval
    * - ``carrier_ratio``
      - chips per carrier cycle × 2\ :sup:`32` (u32)
+   * - ``modulation``
+     - replica modulation in force for the interval (u2: 0 BPSK, 1 BOC(1,1), 2 TMBOC), for the spacing factor
    * - ``flags``
      - ``FIRST_OF_TASK``, ``FIRST_OF_GEN``, ``TRUNCATED``, ``WIPED``
    * - ``channel``, ``task_id``, ``generation``, ``epoch_time``
@@ -1716,6 +1720,9 @@ below the NCO word's LSB, so the word is bits 63:32 of the state.
    * - *W*\ :sub:`prev`
      - u32
      - the carrier word last written (or seeded)
+   * - *E*\ :sub:`prev`
+     - u24
+     - bits 23:0 of the ``epoch_time`` of the last update, where the interval now closing opened
    * - *H*\ :sub:`I`, *H*\ :sub:`Q`
      - s16 each
      - normalized prompt of the last update, for the FLL
@@ -1746,8 +1753,9 @@ Dumps are processed in arrival order. For each dump:
    *W*\ :sub:`prev` = ``carrier_freq`` and *H*\ :sub:`valid` = 0. The update
    then proceeds on the reseeded state.
 4. The discriminators, gains and filter below are computed, the state is
-   written back with *task* = ``task_id``, *valid* = 1 and
-   *H*\ :sub:`valid` = 1, and the NCO update and (with
+   written back with *task* = ``task_id``, *valid* = 1,
+   *H*\ :sub:`valid` = 1 and *E*\ :sub:`prev` = ``epoch_time`` mod
+   2\ :sup:`24`, and the NCO update and (with
    ``CTRL.UPDATE_RECORDS``) an UPDATE record are produced.
 
 Vector normalization
@@ -1880,8 +1888,11 @@ closer together the discriminator slope is lower by the factor
 1 / (2 - 2Δ), where Δ = *d*\ :sub:`1` × ``code_rate`` / 2\ :sup:`32` is the
 early spacing in chips. The DLL gains carry the inverse factor (see Gains),
 so the code loop of a BPSK signal runs at its commanded bandwidth at
-every spacing. The BOC(1,1) and TMBOC replicas have the steeper slope
-3 / (2 - 6Δ), which the factor does not cover.
+every spacing. A BOC(1,1) replica has the main lobe 1 - 3\|τ\| and the
+steeper slope 3 / (2 - 6Δ), and the gains of a BOC channel carry that
+inverse instead. The lobe reaches zero at Δ = 1/3 chip, where the
+discriminator has no linear range left, which is why TRK and RECFG reject
+3 × *d*\ :sub:`1` at or above the samples per chip for a BOC descriptor.
 
 Gains
 ~~~~~
@@ -1930,16 +1941,27 @@ A gain multiplies a discriminator *d* (s16) in state units as::
   T(d, (m, e)) = (d · m) << k       (k = e + 48 >= 0, modulo 2^64)
   T(d, (m, e)) = (d · m) >>> -k     (k < 0)
 
-Spacing factor. The DLL gains are multiplied by σ, about 2 - 2Δ, which
-cancels the slope of the discriminator::
+Spacing factor. The DLL gains are multiplied by σ, which cancels the slope
+of the discriminator. It is about 2 - 2Δ for BPSK and (2 - 6Δ) / 3 for
+BOC(1,1) and TMBOC, taken from the dump's ``modulation``. With
+*p* = *d*\ :sub:`1` · (``code_rate`` >> 16), where *d*\ :sub:`1` is
+``early_spacing``::
 
-  σ = (clamp(65536 - d1 · (code_rate >> 16), 4096, 65535), -15)
+  σ = (clamp(65536 - p, 4096, 65535), -15)        BPSK
+  σ = (clamp(43691 - 2p, 8192, 65535), -16)       BOC(1,1) and TMBOC
 
-where *d*\ :sub:`1` is ``early_spacing``. Taps one chip apart (Δ = 0.5) give
-σ ≈ 1, and the clamp holds σ at 1/8 for a spacing of 15/16 chip or more,
-where the discriminator has no linear range left. For example, on a
-1.023 Mcps code at 40.92 Msps (``code_rate`` = 107,374,182) with
-*d*\ :sub:`1` = 4 samples, Δ = 0.1 chip and σ = (58984, -15) ≈ 1.8.
+For BPSK, taps one chip apart (Δ = 0.5) give σ ≈ 1, and the clamp holds σ
+at 1/8 for a spacing of 15/16 chip or more, where the discriminator has no
+linear range left. The BOC clamp holds σ at 1/8 in the same way once less
+than 1/16 chip of linear range is left, from Δ = 13/48 chip on. For example, on a 1.023 Mcps code at 40.92 Msps
+(``code_rate`` = 107,374,182, *p* = 6,552) with *d*\ :sub:`1` = 4 samples,
+Δ = 0.1 chip and σ = (58984, -15) ≈ 1.8 for BPSK and (30587, -16) ≈ 0.467
+for BOC(1,1).
+
+For TMBOC the factor fits the BOC(1,1) chips only. The four BOC(6,1) chips
+in 33 add a slope whose size and sign depend on where the taps fall within
+a BOC(6,1) half-period, so the code loop of a TMBOC channel does not run at
+its commanded bandwidth in general, and its bandwidth is not specified.
 
 Interval changes
 ~~~~~~~~~~~~~~~~
@@ -1983,10 +2005,31 @@ first interval of a channel opens writes no dump, so no update spans it.
 A truncated dump closes an interval early at a swap, and its sums cover
 only part of an interval. The loops run its update with all three
 discriminators 0, so it only ends the proportional correction of the
-previous update, advances *F* by the mean rate, rescales *R* to the new
-interval and writes the words. Without this update the previous words would stay in
-force over the whole new interval, and their proportional correction would
-be applied *N*\ :sub:`next` / *N* times over.
+previous update, advances *F* to the middle of the new interval, rescales
+*R* to the new interval and writes the words. Without this update the
+previous words would stay in force over the whole new interval, and their
+proportional correction would be applied *N*\ :sub:`next` / *N* times over.
+
+The truncated interval is *M* samples long, with *M* < *N*, so the middle of
+the new interval lies only *M* + (*N*\ :sub:`next` - *N*) / 2 samples past
+the middle of the old one, and *F* must advance by
+*R*' (2\ *M* + *N*\ :sub:`next` - *N*) / (2\ *N*) rather than by the mean
+rate. The loops take *M* from the dump's epoch time and the stored one, and
+subtract from the mean-rate advance the part of the rate that the missing
+*N* - *M* samples would have added::
+
+  M = (epoch_time - E_prev) mod 2^24
+  D = N - M     when TRUNCATED is set, the state was not reseeded and 0 < M < N
+  D = 0         otherwise
+  q = norm(rat(m_d, m_c)) ⊗ (32768, e_d - e_c - 30)      (D > 0)
+
+with (*m*\ :sub:`d`, *e*\ :sub:`d`) = norm(*D*) and (*m*\ :sub:`c`,
+*e*\ :sub:`c`) = norm(*N*), so q ≈ (*N* - *M*) / *N*. When *D* = 0 the term
+S(*R*', q) below is 0, so an untruncated update is exactly as before. For
+example, a bandwidth RECFG 1 ms into a 20 ms interval (*N* = 818,400,
+*M* = 40,920, *N*\ :sub:`next` = *N*) advances *F* by *R*' / 20 rather than
+by *R*'. On L1 at 51 Hz/s the mean-rate advance would leave *F* 0.97 Hz
+high for the whole next interval.
 
 For example, at the SYNC follow-on from T = 1 ms to 20 ms the last 1 ms
 dump has *N* = 40,920 and *N*\ :sub:`next` = 818,400, which gives
@@ -2031,6 +2074,20 @@ response as the second-order phase loop and shares its columns.
 Without the correction the third-order loop of this model has 1.75 times the
 commanded noise bandwidth at Bn·T = 0.2 and is unstable at 0.5.
 
+The NCO takes an update from the first sample of the channel's next block
+(see NCO updates), *L* = 1,024 - (``epoch_time`` mod 1,024) samples after
+the interval opens, so the old words stay in force for the first *L*
+samples. The table leaves this lag out. The lag is a delay of at most
+25 µs, and what it does to the loop grows with Bn · *L* / 40.92 MHz, which
+is at most 0.0008 because a bandwidth field cannot exceed 31.875 Hz. With
+*L* = 1,024 in every interval, at every Bn·T up to 0.5 and the largest
+bandwidth (an interval down to the shortest the specification admits,
+1,023 chips at 2 samples a chip), the lag raises the noise bandwidth of the
+model above by at most 0.27%, so no command is rejected for it. The
+generator computes this bound and fails if it exceeds 0.5%. A large lag
+only matters at a short interval with a wide loop, for example 2.88 times
+Bn at Bn·T = 0.5 with 2,046 samples, but that needs Bn = 10 kHz.
+
 Each entry is round(*c* · 2\ :sup:`14`) of the coefficient *c*, a u16. The
 coefficient at index *j* is interpolated linearly between rows
 *i* = *j* >> 4 and *i* + 1 with *f* = *j* mod 16. For a column with entries
@@ -2055,15 +2112,18 @@ With the state after any reseed::
 
   R'  = R + T(e_p, g3) + T(e_f, h2)
   R'' = S(R', a)
-  F'  = F + T(e_p, g2) + T(e_f, h1) + ((R' + R'') >>> 1)
+  F'  = F + T(e_p, g2) + T(e_f, h1) + ((R' + R'') >>> 1) - S(R', q)
   Wc  = ((F' + T(e_p, g1)) >>> 32) mod 2^32           new carrier word
   dW  = (Wc - W_prev) mod 2^32, read as s32
   C'  = C + T(e_d, k2) + dW · carrier_ratio            (s32 times u32)
   Wr  = clamp((C' + T(e_d, k1)) >>> 32, 1, 2^31 - 1)  new code rate word
 
-The sum *R*' + *R*'' is taken on 65 bits before the shift. The state becomes
-*R*'', *F*', *C*', *W*\ :sub:`prev` = *W*\ :sub:`c` and *H* = P'. When the
-interval length does not change, *R*'' = *R*' and *F* advances by *R*'.
+The sum *R*' + *R*'' is taken on 65 bits before the shift. S(*R*', q) is
+the term of Interval changes, 0 unless the dump is truncated. The state
+becomes *R*'', *F*', *C*', *W*\ :sub:`prev` = *W*\ :sub:`c`, *H* = P' and
+*E*\ :sub:`prev` = ``epoch_time`` mod 2\ :sup:`24`. When the interval length
+does not change and the dump is not truncated, *R*'' = *R*' and *F*
+advances by *R*'.
 Truncation happens only where the words are formed. Because *C* accumulates the carrier word changes
 times the ratio, the code rate follows the carrier as ``carrier_ratio`` ·
 carrier word, as TRK sets it up.
@@ -2106,7 +2166,8 @@ Measured loop behaviour
 The noise bandwidth is measured on the RTL in closed loop. The testbench
 feeds the first dump of a task with a phase (or code) error impulse of
 0.4 cycle (or chip), then closes the loop with an ideal NCO that applies each
-update from the start of the next interval, and takes Bn·T as
+update *L* samples into the next interval, as the block schedule does, and
+takes Bn·T as
 ½ Σ (p\ :sub:`k` / 0.4)\ :sup:`2`, where p\ :sub:`k` is the mean NCO phase
 offset in interval *k*. The impulse is large so that the truncation of the
 NCO words stays small against the response. The Bn·T = 0.01 point uses
@@ -2151,6 +2212,12 @@ after the change and 1 s either side of it in the reference run.
    * - DLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5, early and late half a chip apart
      - within 3% of Bn
      - 0.982, 1.000, 0.999 of Bn
+   * - DLL noise bandwidth of BOC(1,1) at Bn·T = 0.01, 0.2, 0.5, early spacing 0.1 chip
+     - within 3% of Bn
+     - not measured yet
+   * - PLL and DLL noise bandwidth at 31.875 Hz with *L* = 1,024, at 2,046 samples and at T = 1 ms
+     - within 3% of Bn
+     - not measured yet
    * - PLL 10 Hz with FLL 5 Hz, noise bandwidth at T = 1 ms and 20 ms
      - within 3% of the same loop in real arithmetic
      - 8,994 Hz and 41.82 Hz, against 8,983 Hz and 41.82 Hz (10.0 Hz without the FLL)

@@ -18,18 +18,45 @@ def noise_bandwidth(a, b, c):
     return 0.5 * float(b @ p @ b)
 
 
-def pll3(w):
-    k1, k2, k3 = 2.4 * w, 1.1 * w * w, w ** 3
+def lagged(a, b, lag):
+    """Add the previous word to a loop whose word applies from `lag` of an interval on.
+
+    State 0 is the phase at the interval start and state 1 the word, so the
+    interval runs the previous word for lag and the new one for the rest.
+    """
+    n = a.shape[0]
+    wide = np.zeros((n + 1, n + 1))
+    wide[:n, :n] = a
+    wide[0, 1] = 1.0 - lag
+    wide[0, n] = lag
+    wide[n, 1] = 1.0
+    c = np.zeros(n + 1)
+    c[0] = 1.0
+    c[1] = (1.0 - lag) ** 2 / 2
+    c[n] = lag - lag * lag / 2
+    return wide, np.append(b, 0.0), c
+
+
+def third_order(k1, k2, k3, lag=0.0):
     a = np.array([[1, 1, 0, 0], [0, 0, 1, 1], [0, 0, 1, 1], [0, 0, 0, 1]], float)
     b = np.array([0, k1 + k2 + k3, k2 + k3, k3])
-    return noise_bandwidth(a, b, np.array([1, 0.5, 0, 0])), (k1, k2, k3)
+    return noise_bandwidth(*lagged(a, b, lag))
+
+
+def second_order(k1, k2, lag=0.0):
+    a = np.array([[1, 1, 0], [0, 0, 1], [0, 0, 1]], float)
+    b = np.array([0, k1 + k2, k2])
+    return noise_bandwidth(*lagged(a, b, lag))
+
+
+def pll3(w):
+    gains = (2.4 * w, 1.1 * w * w, w ** 3)
+    return third_order(*gains), gains
 
 
 def pll2(w):
-    k1, k2 = 1.414 * w, w * w
-    a = np.array([[1, 1, 0], [0, 0, 1], [0, 0, 1]], float)
-    b = np.array([0, k1 + k2, k2])
-    return noise_bandwidth(a, b, np.array([1, 0.5, 0])), (k1, k2)
+    gains = (1.414 * w, w * w)
+    return second_order(*gains), gains
 
 
 # The FLL model (frequency seen as the difference of successive average
@@ -80,6 +107,42 @@ def build():
 
 
 COLUMNS = ["P1", "P2", "P3", "S1", "S2"]
+
+# Update lag bound. The NCO takes an update up to one block after the
+# interval opens, and a bandwidth is at most 255 / 8 Hz.
+SAMPLE_RATE = 40.92e6
+BLOCK = 1024
+MAX_BANDWIDTH = 255 / 8
+SHORTEST_INTERVAL = 2046
+LAG_LIMIT = 1.005
+
+
+def coefficients(rows, j):
+    """Interpolated coefficients at index j, in real arithmetic."""
+    i, f = j >> 4, j % 16
+    values = []
+    for k in range(len(COLUMNS)):
+        base = rows[i][1 + k]
+        step = rows[i + 1][1 + k] - base if i < ROWS - 1 else 0
+        values.append((base + ((step * f) >> 4)) / 2 ** FRACTION_BITS)
+    return values
+
+
+def lag_factor(rows):
+    """Largest rise of Bn over every admitted Bn*T with the worst lag in every interval."""
+    worst = 1.0
+    for j in range(0, 257):
+        x = j / 512 if j else 1 / 2048
+        lag = min(BLOCK * MAX_BANDWIDTH / (x * SAMPLE_RATE), BLOCK / SHORTEST_INTERVAL)
+        p1, p2, p3, s1, s2 = coefficients(rows, j)
+        third = (p1 * x, p2 * x ** 2, p3 * x ** 3)
+        second = (s1 * x, s2 * x ** 2)
+        worst = max(
+            worst,
+            third_order(*third, lag) / third_order(*third),
+            second_order(*second, lag) / second_order(*second),
+        )
+    return worst
 
 
 def write_csv(rows, path):
@@ -154,6 +217,10 @@ def main():
     parser.add_argument("--csv", required=True)
     args = parser.parse_args()
     rows = build()
+    factor = lag_factor(rows)
+    print(f"update lag raises Bn by at most {100 * (factor - 1):.2f}%")
+    if factor > LAG_LIMIT:
+        raise SystemExit("update lag exceeds its limit")
     write_sv(rows, args.sv)
     subprocess.run(["verible-verilog-format", "--inplace", args.sv], check=True)
     write_csv(rows, args.csv)
