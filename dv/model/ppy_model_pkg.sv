@@ -423,6 +423,7 @@ package ppy_model_pkg;
     longint r;
     longint c;
     int unsigned w_prev;
+    int unsigned e_prev;
     longint h_i;
     longint h_q;
     bit h_valid;
@@ -435,6 +436,7 @@ package ppy_model_pkg;
       other.r = r;
       other.c = c;
       other.w_prev = w_prev;
+      other.e_prev = e_prev;
       other.h_i = h_i;
       other.h_q = h_q;
       other.h_valid = h_valid;
@@ -707,7 +709,7 @@ package ppy_model_pkg;
     // One dump through the loops; returns the words and the expected UPDATE record
     function void update(ppy_model_loop_state ls, bit [511:0] dump, loop_settings_t settings,
                          int unsigned next_samples, int unsigned task_id,
-                         int unsigned carrier_ratio,
+                         int unsigned carrier_ratio, int unsigned modulation,
                          output int unsigned carrier_word, output int unsigned code_word,
                          output bit [511:0] expected_update);
       bit [15:0] flags = field(dump, 112, 16);
@@ -722,7 +724,7 @@ package ppy_model_pkg;
       longint mag_late;
       longint unused_angle;
       longint unsigned mu, mx, mux, mg, mg2;
-      int eu, ex, eux, eg2, row;
+      int eu, ex, eux, eg2, row, se;
       longint unsigned gain_pm[3];
       int gain_pe[3];
       longint unsigned cm, am, bm, sm;
@@ -734,11 +736,17 @@ package ppy_model_pkg;
       longint r_next, f_next, c_next, dw, code_sum;
       longint r_scaled, r_mean;
       logic signed [64:0] r_sum;
+      bit reseed = flags[FLAG_FIRST_OF_TASK] || !ls.valid || ls.task_id != task_id;
+      int unsigned epoch = 24'(field(dump, 64, 48));
+      int unsigned cut = 24'(epoch - ls.e_prev);
+      int unsigned missing = 0;
+      longint unsigned qm;
+      int qe;
       int unsigned wc;
       longint wr;
 
       // reseed on a new task
-      if (flags[FLAG_FIRST_OF_TASK] || !ls.valid || ls.task_id != task_id) begin
+      if (reseed) begin
         ls.f = longint'(signed'(32'(field(dump, 448, 32)))) <<< 32;
         ls.r = 0;
         ls.c = longint'(field(dump, 480, 32)) <<< 32;
@@ -788,10 +796,30 @@ package ppy_model_pkg;
         norm(ratio(mc, mn), cm, ce);
         multiply(cm, ce, 32768, ec - en - 30, bm, be);
       end
-      spacing = 65536 - longint'(settings.d1) * longint'(code_rate >> 16);
-      if (spacing < 4096) spacing = 4096;
-      if (spacing > 65535) spacing = 65535;
-      sm = spacing;
+      if (modulation == MOD_BPSK) begin
+        spacing = 65536 - longint'(settings.d1) * longint'(code_rate >> 16);
+        if (spacing < 4096) spacing = 4096;
+        if (spacing > 65535) spacing = 65535;
+        sm = spacing;
+        se = -15;
+      end else begin
+        spacing = 43691 - 2 * longint'(settings.d1) * longint'(code_rate >> 16);
+        if (spacing < 8192) spacing = 8192;
+        if (spacing > 65535) spacing = 65535;
+        sm = spacing;
+        se = -16;
+      end
+
+      // rate share of the samples that a truncated interval lost
+      if (flags[FLAG_TRUNCATED] && !reseed && cut > 0 && cut < settings.tcoh_samples) begin
+        longint unsigned mn, mc;
+        int en, ec;
+        missing = settings.tcoh_samples - cut;
+        norm(missing, mn, en);
+        norm(settings.tcoh_samples, mc, ec);
+        norm(ratio(mn, mc), cm, ce);
+        multiply(cm, ce, 32768, en - ec - 30, qm, qe);
+      end
 
       // gains
       loop_terms(settings.pll_bw, settings.tcoh_samples, mu, eu, mx, ex, mux, eux, row);
@@ -811,11 +839,11 @@ package ppy_model_pkg;
       loop_terms(settings.dll_bw, settings.tcoh_samples, mu, eu, mx, ex, mux, eux, row);
       coefficient(GAIN_S1, row, cm, ce);
       multiply(cm, ce, mu, eu, dll_m[0], dll_e[0]);
-      multiply(dll_m[0], dll_e[0], sm, -15, dll_m[0], dll_e[0]);
+      multiply(dll_m[0], dll_e[0], sm, se, dll_m[0], dll_e[0]);
       multiply(dll_m[0], dll_e[0], bm, be, dll_m[0], dll_e[0]);
       coefficient(GAIN_S2, row, cm, ce);
       multiply(cm, ce, mux, eux, dll_m[1], dll_e[1]);
-      multiply(dll_m[1], dll_e[1], sm, -15, dll_m[1], dll_e[1]);
+      multiply(dll_m[1], dll_e[1], sm, se, dll_m[1], dll_e[1]);
 
       // filters
       r_next = ls.r + apply(e_p, gain_pm[2], gain_pe[2]) + apply(e_f, fll_m[1], fll_e[1]);
@@ -823,6 +851,7 @@ package ppy_model_pkg;
       r_sum = {r_next[63], r_next} + {r_scaled[63], r_scaled};
       r_mean = r_sum[64:1];
       f_next = ls.f + apply(e_p, gain_pm[1], gain_pe[1]) + apply(e_f, fll_m[0], fll_e[0]) + r_mean;
+      if (missing > 0) f_next -= scale_state(r_next, qm, qe);
       wc = 32'((f_next + apply(e_p, gain_pm[0], gain_pe[0])) >>> 32);
       dw = longint'(signed'(32'(wc - ls.w_prev)));
       c_next = ls.c + apply(e_d, dll_m[1], dll_e[1]) + dw * longint'({32'd0, carrier_ratio});
@@ -835,6 +864,7 @@ package ppy_model_pkg;
       ls.f = f_next;
       ls.c = c_next;
       ls.w_prev = wc;
+      ls.e_prev = epoch;
       ls.h_i = prompt[0];
       ls.h_q = prompt[1];
       ls.h_valid = 1'b1;
@@ -2400,8 +2430,8 @@ pending, BUSY expected", cmd.id, index));
           bit [511:0] expected_update;
           int unsigned loop_words[2];
           loops.update(ls, next_due[n].record, next_due[n].settings, next_due[n].next_samples,
-                       next_due[n].task_id, carrier_ratio, loop_words[0], loop_words[1],
-                       expected_update);
+                       next_due[n].task_id, carrier_ratio, modulation, loop_words[0],
+                       loop_words[1], expected_update);
           next_due[n].carrier_word = loop_words[0];
           next_due[n].code_word = loop_words[1];
           if (update_records) expected_update_queue.push_back(expected_update);
@@ -2532,6 +2562,7 @@ pending, BUSY expected", cmd.id, index));
     bit cmd_running[];
     int unsigned cmd_len[];
     int unsigned cmd_spc[];
+    int unsigned cmd_mod[];
     bit cmd_recfg_since_trk[];
     ppy_model_cmd cmd_last[];
     ppy_model_cmd cmd_sync[];
@@ -2558,6 +2589,7 @@ pending, BUSY expected", cmd.id, index));
       cmd_running = new[num_channels];
       cmd_len = new[num_channels];
       cmd_spc = new[num_channels];
+      cmd_mod = new[num_channels];
       cmd_recfg_since_trk = new[num_channels];
       cmd_last = new[num_channels];
       cmd_sync = new[num_channels];
@@ -2602,6 +2634,7 @@ pending, BUSY expected", cmd.id, index));
         cmd_running[c] = 1'b0;
         cmd_len[c] = 0;
         cmd_spc[c] = 0;
+        cmd_mod[c] = 0;
         cmd_recfg_since_trk[c] = 1'b0;
         cmd_last[c] = null;
         cmd_sync[c] = null;
@@ -2750,6 +2783,12 @@ pending, BUSY expected", cmd.id, index));
       store.gap_blocks[kept/BLOCK] = 1'b1;
     endfunction
 
+    // Early spacing past the linear range of a BOC(1,1) or TMBOC main lobe
+    static function bit boc_spacing_bad(longint unsigned d1, longint unsigned modulation,
+                                        longint unsigned spc);
+      return (modulation == MOD_BOC11 || modulation == MOD_TMBOC) && 3 * d1 >= spc;
+    endfunction
+
     // Statuses the specification allows for a command, by its ordered checks
     function void allowed_statuses(ppy_model_cmd cmd, ref int unsigned allowed[$]);
       int unsigned ch = cmd.channel();
@@ -2771,7 +2810,9 @@ pending, BUSY expected", cmd.id, index));
           else if (cmd.args[0][11]) allowed.push_back(ACK_TAG_NOT_FOUND);
           else if (len == 0 || slot * PRIMARY_SLOT_CHIPS + len > PRIMARY_BITS || chip >= len)
             allowed.push_back(ACK_BAD_CODE);
-          else if (cmd.args[1][20:16] > cmd.args[1][28:24]) allowed.push_back(ACK_BAD_SPACING);
+          else if (cmd.args[1][20:16] > cmd.args[1][28:24] ||
+                   boc_spacing_bad(cmd.args[1][20:16], cmd.desc_cfg[9:8], spc))
+            allowed.push_back(ACK_BAD_SPACING);
           else if (tcoh == 0 || tcoh_samples > MAX_TCOH_SAMPLES) allowed.push_back(ACK_BAD_TCOH);
           else if (bandwidth_too_high(cmd.args[5], tcoh_samples))
             allowed.push_back(ACK_BAD_BANDWIDTH);
@@ -2798,7 +2839,9 @@ pending, BUSY expected", cmd.id, index));
           longint unsigned tcoh_samples = ch < num_channels ? tcoh * cmd_len[ch] * cmd_spc[ch] : 0;
           if (ch >= num_channels) allowed.push_back(ACK_BAD_CHANNEL);
           else if (!cmd_running[ch]) allowed.push_back(ACK_BAD_STATE);
-          else if (cmd.args[1][20:16] > cmd.args[1][28:24]) allowed.push_back(ACK_BAD_SPACING);
+          else if (cmd.args[1][20:16] > cmd.args[1][28:24] ||
+                   boc_spacing_bad(cmd.args[1][20:16], cmd_mod[ch], cmd_spc[ch]))
+            allowed.push_back(ACK_BAD_SPACING);
           else if (tcoh == 0 || tcoh_samples > MAX_TCOH_SAMPLES) allowed.push_back(ACK_BAD_TCOH);
           else if (bandwidth_too_high(cmd.args[5], tcoh_samples))
             allowed.push_back(ACK_BAD_BANDWIDTH);
@@ -3032,6 +3075,7 @@ same channel", record_name(rec), id, last.id));
             cmd_running[ch] = 1'b1;
             cmd_len[ch] = cmd.args[1][13:0];
             cmd_spc[ch] = cmd.desc_cfg[5:0];
+            cmd_mod[ch] = cmd.desc_cfg[9:8];
             cmd_recfg_since_trk[ch] = 1'b0;
             cmd_sync[ch] = null;
             cmd_long_sync[ch] = null;

@@ -195,13 +195,15 @@ class Loops:
     def __init__(self, gains):
         self.g = gains
         self.valid = False
+        self.e_prev = 0
 
-    def update(self, dump, bws, n, n_next, d1, task, ratio):
+    def update(self, dump, bws, n, n_next, d1, task, ratio, modulation):
         flags = get(dump, 112, 16)
         code_rate = get(dump, 480, 32)
         wiped = (flags >> 3) & 1
         sums = [s_wrap(get(dump, 128 + 32 * k, 32), 32) for k in range(10)]
-        if (flags >> 4) & 1 or not self.valid or self.task != task:
+        reseed = (flags >> 4) & 1 or not self.valid or self.task != task
+        if reseed:
             self.f = s_wrap(get(dump, 448, 32), 32) << 32
             self.r = 0
             self.c = get(dump, 480, 32) << 32
@@ -222,7 +224,14 @@ class Loops:
         if (flags >> 1) & 1:
             e_p = e_f = e_d = 0
         a, b = interval_ratios(n, n_next)
-        sigma = (min(65535, max(4096, 65536 - d1 * (code_rate >> 16))), -15)
+        p_spacing = d1 * (code_rate >> 16)
+        if modulation == 0:
+            sigma = (min(65535, max(4096, 65536 - p_spacing)), -15)
+        else:
+            sigma = (min(65535, max(8192, 43691 - 2 * p_spacing)), -16)
+        epoch = get(dump, 64, 48) % (1 << 24)
+        cut = (epoch - self.e_prev) % (1 << 24) if not reseed else 0
+        missing = n - cut if (flags >> 1) & 1 and 0 < cut < n else 0
 
         u, x, ux, j = loop_row(bws[0], n)
         g1 = pf_mul(pf_mul(coefficient(self.g["P1"], j), u), b)
@@ -237,11 +246,15 @@ class Loops:
         r = s64(self.r + gain_apply(e_p, g3) + gain_apply(e_f, h2))
         rescaled = scale_state(r, a)
         f = s64(self.f + gain_apply(e_p, g2) + gain_apply(e_f, h1) + ((r + rescaled) >> 1))
+        if missing:
+            q = pf_mul(pf(cordic_ratio(pf(missing)[0], pf(n)[0])),
+                       (32768, pf(missing)[1] - pf(n)[1] - 30))
+            f = s64(f - scale_state(r, q))
         wc = (s64(f + gain_apply(e_p, g1)) >> 32) & M32
         dw = s_wrap(wc - self.w_prev, 32)
         c = s64(self.c + gain_apply(e_d, k2) + dw * ratio)
         wr = min((1 << 31) - 1, max(1, s64(c + gain_apply(e_d, k1)) >> 32))
-        self.r, self.f, self.c, self.w_prev = rescaled, f, c, wc
+        self.r, self.f, self.c, self.w_prev, self.e_prev = rescaled, f, c, wc, epoch
         self.h, self.h_valid, self.valid, self.task = p, True, True, task
 
         upd = header(REC_UPDATE, get(dump, 8, 8), get(dump, 16, 16), get(dump, 64, 48),
@@ -436,7 +449,8 @@ def reference(sc, gains):
                     recs.append(rec)
                     next_tcoh = sc.recfg[3] if e == swap_at else tcoh
                     new_words, upd = loops.update(rec, bws, tcoh * length * sc.spc,
-                                                  next_tcoh * length * sc.spc, d1, 1, sc.ratio)
+                                                  next_tcoh * length * sc.spc, d1, 1, sc.ratio,
+                                                  sc.modulation)
                     if sc.update_records:
                         recs.append(upd)
                     first_gen = first_task = False
@@ -654,7 +668,7 @@ def emit_commands_and_retask(rng, gains, mutation=None):
     script = Script()
     script.lines.append("X")
     first = Scenario("task_a", rng, 0, 127, 3, 2, 1, 4, 22, channel=2)
-    second = Scenario("task_b", rng, 1, 255, 4, 1, 2, 2, 20, channel=2, bws=(24, 8, 8))
+    second = Scenario("task_b", rng, 1, 255, 4, 1, 1, 2, 20, channel=2, bws=(24, 8, 8))
     first.blocks = 12
     second.slot = (first.slot + 1) % 200
     second.codes = first.codes
@@ -768,12 +782,12 @@ def main():
         Scenario("bpsk_short_code", rng, 0, 127, 3, 3, 2, 5, 24,
                  recfg=(12, 1, 7, 2, (40, 0, 8)), latch_after=8),
         Scenario("boc11_1023", rng, 1, 1023, 4, 1, 1, 3, 28, latch_after=10),
-        Scenario("tmboc_341", rng, 2, 341, 3, 2, 0, 31, 20, recfg=(9, 4, 4, 1, (120, 80, 40)),
+        Scenario("tmboc_341", rng, 2, 341, 3, 2, 0, 31, 20, recfg=(9, 0, 4, 1, (120, 80, 40)),
                  latch_after=14),
         Scenario("bpsk_loop_words", rng, 0, 255, 2, 2, 3, 6, 30, bws=(200, 100, 30),
                  update_records=False, gap_block=11),
         Scenario("epoch_on_block_start", rng, 1, 256, 4, 3, 1, 2, 26,
-                 recfg=(9, 2, 3, 2, (64, 0, 16)), latch_after=12, gap_block=7, block_aligned=True),
+                 recfg=(9, 1, 3, 2, (64, 0, 16)), latch_after=12, gap_block=7, block_aligned=True),
     ]
     lines = ["E"]
     for sc in scenarios:

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <algorithm>
 #include <map>
 #include <vector>
 
@@ -19,6 +20,7 @@ struct State {
     int64_t rate = 0;
     int64_t code = 0;
     uint32_t last_carrier = 0;
+    uint32_t last_epoch = 0;
     int16_t history_i = 0;
     int16_t history_q = 0;
     bool history_valid = false;
@@ -207,9 +209,15 @@ struct Gains {
     Pf g1, g2, g3, h1, h2, k1, k2, a;
 };
 
+// Interval ratio y / x as a gain, about y / x, for y and x below 2^23
+Pf interval_ratio(uint32_t y, uint32_t x) {
+    const Pf top = norm(y), bottom = norm(x);
+    return mul(norm(ratio(top.m, bottom.m)), {32768, top.e - bottom.e - 30});
+}
+
 // Gains of the three loops from their bandwidths, the interval lengths and the spacing
 Gains loop_gains(int pll_bw, int fll_bw, int dll_bw, uint32_t samples, uint32_t next_samples,
-                 int early_spacing, uint32_t code_rate) {
+                 int early_spacing, uint32_t code_rate, int modulation) {
     const Pf scale = {53740, -44};
     const Pf unity = {32768, -15};
     const Pf n = norm(samples);
@@ -225,16 +233,20 @@ Gains loop_gains(int pll_bw, int fll_bw, int dll_bw, uint32_t samples, uint32_t 
     // interval ratios a = N_next / N and b = N / N_next
     Pf a = unity, b = unity;
     if (next_samples != samples && next_samples != 0) {
-        const Pf next = norm(next_samples);
-        a = mul(norm(ratio(next.m, n.m)), {32768, next.e - n.e - 30});
-        b = mul(norm(ratio(n.m, next.m)), {32768, n.e - next.e - 30});
+        a = interval_ratio(next_samples, samples);
+        b = interval_ratio(samples, next_samples);
     }
 
-    // spacing factor
-    int64_t spacing = 65536 - int64_t(early_spacing) * int64_t(code_rate >> 16);
-    if (spacing < 4096) spacing = 4096;
-    if (spacing > 65535) spacing = 65535;
-    const Pf sigma = {uint32_t(spacing), -15};
+    // spacing factor, BPSK or the steeper BOC main lobe
+    const int64_t p = int64_t(early_spacing) * int64_t(code_rate >> 16);
+    Pf sigma;
+    if (modulation == 0) {
+        const int64_t spacing = std::min<int64_t>(std::max<int64_t>(65536 - p, 4096), 65535);
+        sigma = {uint32_t(spacing), -15};
+    } else {
+        const int64_t spacing = std::min<int64_t>(std::max<int64_t>(43691 - 2 * p, 8192), 65535);
+        sigma = {uint32_t(spacing), -16};
+    }
 
     Gains g;
     g.a = a;
@@ -276,9 +288,9 @@ int loops_model_entry(int row, int column, int *base, int *step) {
 
 // Gains as real numbers, NCO cycles (or chips) per sample per cycle (or chip) of discriminator
 void loops_model_gains(int pll_bw, int fll_bw, int dll_bw, int samples, int early_spacing,
-                       int code_rate, double *pll_gains, double *fll_gains, double *dll_gains) {
+                       int code_rate, int modulation, double *pll_gains, double *fll_gains, double *dll_gains) {
     const Gains g = loop_gains(pll_bw, fll_bw, dll_bw, uint32_t(samples), uint32_t(samples),
-                               early_spacing, uint32_t(code_rate));
+                               early_spacing, uint32_t(code_rate), modulation);
     pll_gains[0] = value(g.g1);
     pll_gains[1] = value(g.g2);
     pll_gains[2] = value(g.g3);
@@ -291,7 +303,8 @@ void loops_model_gains(int pll_bw, int fll_bw, int dll_bw, int samples, int earl
 // Every dump produces an update; returns 1
 int loops_model_dump(int channel, int task, int flags, int carrier_freq, int code_rate, int ratio,
                      int pll_bw, int fll_bw, int dll_bw, int samples, int next_samples,
-                     int early_spacing, int e_i, int e_q, int p_i, int p_q, int l_i, int l_q,
+                     int early_spacing, int modulation, int epoch_time, int e_i, int e_q, int p_i,
+                     int p_q, int l_i, int l_q,
                      int *carrier_word, int *code_word, int *pll_error, int *fll_error,
                      int *dll_error) {
     if (!table_loaded) {
@@ -301,7 +314,8 @@ int loops_model_dump(int channel, int task, int flags, int carrier_freq, int cod
     const bool first_of_gen = flags & 1, truncated = flags & 2, wiped = flags & 8,
                first_of_task = flags & 16;
     State &s = states[channel];
-    if (first_of_task || !s.valid || s.task != uint8_t(task)) {
+    const bool reseed = first_of_task || !s.valid || s.task != uint8_t(task);
+    if (reseed) {
         s = State();
         s.freq = int64_t(uint64_t(uint32_t(carrier_freq)) << 32);
         s.code = int64_t(uint64_t(uint32_t(code_rate)) << 32);
@@ -333,7 +347,13 @@ int loops_model_dump(int channel, int task, int flags, int carrier_freq, int cod
 
     // gains
     const Gains g = loop_gains(pll_bw, fll_bw, dll_bw, uint32_t(samples), uint32_t(next_samples),
-                               early_spacing, uint32_t(code_rate));
+                               early_spacing, uint32_t(code_rate), modulation);
+
+    // part of the rate that the samples cut off a truncated interval would have added
+    const uint32_t epoch = uint32_t(epoch_time) & 0xffffff;
+    const uint32_t cut = (epoch - s.last_epoch) & 0xffffff;
+    uint32_t missing = 0;
+    if (truncated && !reseed && cut > 0 && cut < uint32_t(samples)) missing = uint32_t(samples) - cut;
 
     // filter
     // the rate is rescaled to the next interval, and F advances by the mean of both rates
@@ -341,6 +361,9 @@ int loops_model_dump(int channel, int task, int flags, int carrier_freq, int cod
     const int64_t rescaled = scale_state(rate, g.a);
     const int64_t mean = int64_t((__int128(rate) + __int128(rescaled)) >> 1);
     s.freq = add(add(add(s.freq, term(pll, g.g2)), term(fll, g.h1)), mean);
+    if (missing > 0)
+        s.freq = int64_t(uint64_t(s.freq) -
+                         uint64_t(scale_state(rate, interval_ratio(missing, uint32_t(samples)))));
     s.rate = rescaled;
     uint32_t wc = uint32_t(uint64_t(add(s.freq, term(pll, g.g1))) >> 32);
     int32_t dw = int32_t(wc - s.last_carrier);
@@ -351,6 +374,7 @@ int loops_model_dump(int channel, int task, int flags, int carrier_freq, int cod
     if (wr > 0x7fffffff) wr = 0x7fffffff;
 
     s.last_carrier = wc;
+    s.last_epoch = epoch;
     s.history_i = prompt[0];
     s.history_q = prompt[1];
     s.history_valid = true;

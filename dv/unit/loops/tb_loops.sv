@@ -26,6 +26,8 @@ module tb_loops;
     input  int samples,
     input  int next_samples,
     input  int early_spacing,
+    input  int modulation,
+    input  int epoch_time,
     input  int e_i,
     input  int e_q,
     input  int p_i,
@@ -45,6 +47,7 @@ module tb_loops;
     input  int  samples,
     input  int  early_spacing,
     input  int  code_rate,
+    input  int  modulation,
     output real pll_gains[3],
     output real fll_gains[2],
     output real dll_gains[2]
@@ -200,6 +203,8 @@ module tb_loops;
         int'(d.loop.tcoh_samples),
         int'(d.next_tcoh_samples),
         int'(d.early_spacing),
+        int'(d.modulation),
+        int'(d.epoch_time[31:0]),
         d.sums[TAP_E].i,
         d.sums[TAP_E].q,
         d.sums[TAP_P].i,
@@ -271,6 +276,7 @@ module tb_loops;
     if ($urandom_range(3) == 0) d.next_tcoh_samples = TCOH_SAMPLES_W'($urandom_range(4092000, 1));
     if ($urandom_range(15) == 0) d.next_tcoh_samples = '0;
     d.early_spacing = SPACING_W'($urandom_range(MAX_SPACING));
+    d.modulation = modulation_e'($urandom_range(2));
     d.loop.tcoh_periods = 8'($urandom_range(255, 1));
     d.loop.pll_bw = 8'($urandom_range(255, 0));
     d.loop.fll_bw = 8'($urandom_range(3, 0) == 0 ? 0 : $urandom_range(255, 0));
@@ -410,122 +416,209 @@ module tb_loops;
     verdict($sformatf("gain table readback (%0d rows, %0d selects)", rows, coeffs), errors == 0);
   endtask
 
+  // One closed-loop bandwidth run. An update takes effect lag samples into the next interval,
+  // or from the next block (1,024 - epoch mod 1,024 samples) when lag is -1.
+  typedef struct {
+    bit  code_loop;
+    int  bw;
+    int  fll_bw;
+    int  samples;
+    int  early_spacing;
+    int  modulation;
+    int  code_rate;
+    int  updates;
+    int  lag;
+    int  impulse_at;
+    real delta;
+  } bandwidth_run_t;
+
+  function automatic bandwidth_run_t carrier_run(int bw, int fll_bw, int samples, int updates);
+    bandwidth_run_t run;
+    run = '{1'b0, bw, fll_bw, samples, 2, 0, 32'h4000_0000, updates, -1, 0, 0.4};
+    return run;
+  endfunction
+
+  function automatic bandwidth_run_t code_run(int bw, int samples, int early_spacing, int updates);
+    bandwidth_run_t run;
+    run = '{1'b1, bw, 0, samples, early_spacing, 0, 32'h4000_0000, updates, -1, 0, 0.4};
+    return run;
+  endfunction
+
+  function automatic int run_lag(bandwidth_run_t run, longint open_epoch);
+    int lag = (run.lag >= 0) ? run.lag : 1024 - int'(open_epoch % 1024);
+    return (lag > run.samples) ? run.samples : lag;
+  endfunction
+
+  // Mean NCO offset over an interval whose first lag samples still run at the head word
+  function automatic real interval_mean(real start, real head, real tail, int samples, int lag);
+    real n = real'(samples);
+    real l = real'(lag);
+    return start + (head * (l * l / 2.0 + l * (n - l)) + tail * (n - l) * (n - l) / 2.0) / n;
+  endfunction
+
   // Closed-loop impulse response; returns the measured Bn*T. The early and late sums follow the
-  // correlation triangle's straight flanks, 1 - spacing +- error, for an early tap spacing in
-  // chips, so the discriminator stays linear over the whole impulse.
-  task automatic measure_bandwidth(bit code_loop, int bw, int fll_bw, int samples,
-                                   int early_spacing, int updates, output real measured);
-    real delta = 0.4;
-    real offset = 0.0;  // NCO phase minus true phase at the interval start
-    real sum_squares = 0.0;
-    real amplitude = 1048576.0;
-    real spacing_chips = real'(early_spacing) * 0.25;
-    int  seed_word = code_loop ? 32'h4000_0000 : 32'h0123_4567;
-    int  word = seed_word;
+  // straight flanks of the correlation main lobe, 1 - spacing +- error for BPSK and
+  // 1 - 3 (spacing -+ error) for BOC(1,1), for an early spacing in chips, so the discriminator
+  // stays linear over the whole response. Two channels take the impulse with opposite signs and
+  // the response is half their difference, which cancels the bias that the truncation of the
+  // words adds to both alike. What the truncation leaves is a small noise floor, which would
+  // grow with the run length, so the sum drops the floor that the last quarter of the run shows
+  // once the response has died away.
+  task automatic measure_bandwidth(bandwidth_run_t run, output real measured);
+    real    offset[2] = '{0.0, 0.0};  // NCO phase minus true phase at the interval start
+    real    head[2] = '{0.0, 0.0};  // word offsets from the seed, cycles or chips per sample
+    real    tail[2] = '{0.0, 0.0};
+    real    sum_squares = 0.0;
+    real    floor_squares = 0.0;
+    real    squares[$];
+    real    amplitude = 1048576.0;
+    real    spacing_chips = real'(run.early_spacing) * real'(run.code_rate) / 4294967296.0;
+    int     seed_word = run.code_loop ? run.code_rate : 32'h0123_4567;
+    int     words[2];
+    longint open_epoch = 4096;
     update_ready_percent = 100;
     record_ready_percent = 100;
-    for (int k = 0; k < updates; k++) begin
-      dump_t d = '0;
-      real   mean = offset + (real'(word) - real'(seed_word)) * samples / 4294967296.0 / 2.0;
-      real   error = ((k == 0) ? delta : 0.0) - mean;
-      sum_squares += (mean / delta) ** 2;
-      d.loop.tcoh_samples = TCOH_SAMPLES_W'(samples);
-      d.next_tcoh_samples = TCOH_SAMPLES_W'(samples);
-      d.early_spacing = SPACING_W'(early_spacing);
-      d.loop.tcoh_periods = 8'd20;
-      d.flags[FLAG_WIPED] = 1'b1;
-      d.flags[FLAG_FIRST_OF_TASK] = (k == 0);
-      d.flags[FLAG_FIRST_OF_GEN] = (k == 0);
-      d.channel = 6'd5;
-      d.task_id = 8'd1;
-      d.epoch_time = 48'(k) * 48'(samples);
-      d.carrier_ratio = 32'h002a_8000;
-      if (code_loop) begin
-        d.loop.dll_bw = 8'(bw);
-        d.carrier_freq = 32'h0123_4567;
-        d.code_rate = (k == 0) ? seed_word : last_code_word;
-        d.sums[TAP_P] = '{0, 32'(int'(amplitude))};
-        d.sums[TAP_E] = '{0, 32'(int'(amplitude * (1.0 - spacing_chips + error)))};
-        d.sums[TAP_L] = '{0, 32'(int'(amplitude * (1.0 - spacing_chips - error)))};
-      end else begin
-        d.loop.pll_bw = 8'(bw);
-        d.loop.fll_bw = 8'(fll_bw);
-        d.carrier_freq = (k == 0) ? seed_word : last_carrier_word;
-        d.code_rate = 32'h4000_0000;
-        d.sums[TAP_P] = '{
-            32'(int'(amplitude * $sin(TWO_PI * error))),
-            32'(int'(amplitude * $cos(TWO_PI * error)))
-        };
-        d.sums[TAP_E] = '{0, 32'(int'(amplitude / 2))};
-        d.sums[TAP_L] = '{0, 32'(int'(amplitude / 2))};
+    for (int k = 0; k < run.updates; k++) begin
+      int  lag = run_lag(run, open_epoch);
+      real mean[2];
+      for (int side = 0; side < 2; side++) begin
+        dump_t d = '0;
+        real   impulse = (side == 0) ? run.delta : -run.delta;
+        real   error;
+        real   early;
+        real   late;
+        mean[side] = interval_mean(offset[side], head[side], tail[side], run.samples, lag);
+        error = ((k == run.impulse_at) ? impulse : 0.0) - mean[side];
+        d.loop.tcoh_samples = TCOH_SAMPLES_W'(run.samples);
+        d.next_tcoh_samples = TCOH_SAMPLES_W'(run.samples);
+        d.early_spacing = SPACING_W'(run.early_spacing);
+        d.modulation = modulation_e'(run.modulation);
+        d.loop.tcoh_periods = 8'd20;
+        d.flags[FLAG_WIPED] = 1'b1;
+        d.flags[FLAG_FIRST_OF_TASK] = (k == 0);
+        d.flags[FLAG_FIRST_OF_GEN] = (k == 0);
+        d.channel = CHAN_W'(5 + side);
+        d.task_id = 8'd1;
+        d.epoch_time = 48'(open_epoch + longint'(run.samples));
+        d.carrier_ratio = 32'h002a_8000;
+        if (run.code_loop) begin
+          if (run.modulation == 0) begin
+            early = 1.0 - spacing_chips + error;
+            late  = 1.0 - spacing_chips - error;
+          end else begin
+            early = 1.0 - 3.0 * (spacing_chips - error);
+            late  = 1.0 - 3.0 * (spacing_chips + error);
+          end
+          if (early <= 0.0 || late <= 0.0) begin
+            board.errors++;
+            $display("ERROR the code error of update %0d leaves the main lobe", k);
+          end
+          d.loop.dll_bw = 8'(run.bw);
+          d.carrier_freq = 32'h0123_4567;
+          d.code_rate = (k == 0) ? seed_word : words[side];
+          d.sums[TAP_P] = '{0, 32'(int'(amplitude))};
+          d.sums[TAP_E] = '{0, 32'(int'(amplitude * early))};
+          d.sums[TAP_L] = '{0, 32'(int'(amplitude * late))};
+        end else begin
+          d.loop.pll_bw = 8'(run.bw);
+          d.loop.fll_bw = 8'(run.fll_bw);
+          d.carrier_freq = (k == 0) ? seed_word : words[side];
+          d.code_rate = 32'(run.code_rate);
+          d.sums[TAP_P] = '{
+              32'(int'(amplitude * $sin(TWO_PI * error))),
+              32'(int'(amplitude * $cos(TWO_PI * error)))
+          };
+          d.sums[TAP_E] = '{0, 32'(int'(amplitude / 2))};
+          d.sums[TAP_L] = '{0, 32'(int'(amplitude / 2))};
+        end
+        send(d);
+        drain(5000);
+        words[side] = run.code_loop ? last_code_word : last_carrier_word;
+        offset[side] += head[side] * lag + tail[side] * (run.samples - lag);
+        head[side] = tail[side];
+        tail[side] = (real'(words[side]) - real'(seed_word)) / 4294967296.0;
       end
-      send(d);
-      drain(5000);
-      offset += (real'(word) - real'(seed_word)) * samples / 4294967296.0;
-      word = code_loop ? last_code_word : last_carrier_word;
+      squares.push_back(((mean[0] - mean[1]) / (2.0 * run.delta)) ** 2);
+      open_epoch += longint'(run.samples);
     end
-    measured = 0.5 * sum_squares;
+    foreach (squares[k]) begin
+      sum_squares += squares[k];
+      if (k >= 3 * run.updates / 4) floor_squares += squares[k];
+    end
+    measured = 0.5 * (sum_squares - 4.0 * floor_squares);
   endtask
 
-  // The same impulse through the carrier loop in real arithmetic, with the gains of the reference
-  // and ideal discriminators (the FLL sees the change of the mean phase error)
-  function automatic real linear_carrier_bandwidth(int pll_bw, int fll_bw, int samples,
-                                                   int updates);
-    real delta = 0.4;
-    real pll_gains[3];
-    real fll_gains[2];
-    real dll_gains[2];
-    real offset = 0.0;
-    real frequency = 0.0;
-    real rate = 0.0;
-    real word = 0.0;
-    real previous = 0.0;
-    real sum_squares = 0.0;
-    loops_model_gains(pll_bw, fll_bw, 0, samples, 2, 32'h4000_0000, pll_gains, fll_gains,
-                      dll_gains);
-    for (int k = 0; k < updates; k++) begin
-      real mean = offset + word * samples / 2.0;
-      real error = ((k == 0) ? delta : 0.0) - mean;
+  // The same carrier run in real arithmetic, with the gains of the reference and ideal
+  // discriminators. The FLL sees the change of the mean phase error from the second update on.
+  function automatic real linear_carrier_bandwidth(bandwidth_run_t run);
+    real    pll_gains[3];
+    real    fll_gains[2];
+    real    dll_gains[2];
+    real    offset = 0.0;
+    real    frequency = 0.0;
+    real    rate = 0.0;
+    real    head = 0.0;
+    real    tail = 0.0;
+    real    previous = 0.0;
+    real    sum_squares = 0.0;
+    longint open_epoch = 4096;
+    loops_model_gains(run.bw, run.fll_bw, 0, run.samples, 2, 32'h4000_0000, 0, pll_gains,
+                      fll_gains, dll_gains);
+    for (int k = 0; k < run.updates; k++) begin
+      int  lag = run_lag(run, open_epoch);
+      real mean = interval_mean(offset, head, tail, run.samples, lag);
+      real error = ((k == run.impulse_at) ? run.delta : 0.0) - mean;
       real change = (k == 0) ? 0.0 : error - previous;
-      sum_squares += (mean / delta) ** 2;
+      sum_squares += (mean / run.delta) ** 2;
       previous = error;
       rate += pll_gains[2] * error + fll_gains[1] * change;
       frequency += pll_gains[1] * error + fll_gains[0] * change + rate;
-      offset += word * samples;
-      word = frequency + pll_gains[0] * error;
+      offset += head * lag + tail * (run.samples - lag);
+      head = tail;
+      tail = frequency + pll_gains[0] * error;
+      open_epoch += longint'(run.samples);
     end
     return 0.5 * sum_squares;
   endfunction
 
-  task automatic test_bandwidth(bit code_loop, int bw, int samples, real target, int updates,
-                                int early_spacing = 2);
+  task automatic test_bandwidth(bandwidth_run_t run, string what = "");
     real   measured;
+    real   target = real'(run.bw) / 8.0 * real'(run.samples) / 40.92e6;
     int    start_errors = board.errors;
     string name;
-    measure_bandwidth(code_loop, bw, 0, samples, early_spacing, updates, measured);
-    name = code_loop ? $sformatf(
-        "DLL noise bandwidth at Bn*T %.2f, early-late spacing %.1f chip",
+    measure_bandwidth(run, measured);
+    name = $sformatf(
+        "%s noise bandwidth at Bn*T %.4f, %0d samples%s",
+        run.code_loop ? "DLL" : "PLL",
         target,
-        0.5 * early_spacing
-    ) : $sformatf(
-        "PLL noise bandwidth at Bn*T %.2f", target
+        run.samples,
+        what
     );
-    $display("%s: measured Bn*T %.4f, ratio %.4f", name, measured, measured / target);
+    $display("%s: measured Bn*T %.5f, ratio %.4f", name, measured, measured / target);
     verdict(name, board.errors == start_errors && measured > 0.97 * target &&
             measured < 1.03 * target);
   endtask
 
-  // PLL with the FLL assist on, against the same loop in real arithmetic
+  // PLL with the FLL assist on, against the same loop in real arithmetic. The impulse comes on
+  // the second update, so the FLL sees it arrive as well as leave, as it sees noise.
   task automatic test_fll_assisted(int pll_bw, int fll_bw, int samples, int updates);
-    real measured;
-    real expected = linear_carrier_bandwidth(pll_bw, fll_bw, samples, updates);
-    real alone = linear_carrier_bandwidth(pll_bw, 0, samples, updates);
-    real period = real'(samples) / 40.92e6;
-    int  start_errors = board.errors;
-    measure_bandwidth(1'b0, pll_bw, fll_bw, samples, 2, updates, measured);
+    real            measured;
+    real            expected;
+    real            alone;
+    real            period = real'(samples) / 40.92e6;
+    int             start_errors = board.errors;
+    bandwidth_run_t run = carrier_run(pll_bw, fll_bw, samples, updates);
+    bandwidth_run_t pll_only = carrier_run(pll_bw, 0, samples, updates);
+    run.impulse_at = 1;
+    run.delta = 0.1;
+    pll_only.impulse_at = 1;
+    pll_only.delta = 0.1;
+    expected = linear_carrier_bandwidth(run);
+    alone = linear_carrier_bandwidth(pll_only);
+    measure_bandwidth(run, measured);
     $display(
-        "PLL %.1f Hz with FLL %.1f Hz at T = %.0f ms: noise bandwidth %.2f Hz measured, %.2f Hz \
-linear model, %.2f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0, period * 1.0e3,
+        "PLL %.1f Hz with FLL %.1f Hz at T = %.0f ms: noise bandwidth %.3f Hz measured, %.3f Hz \
+linear model, %.3f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0, period * 1.0e3,
         measured / period, expected / period, alone / period);
     verdict($sformatf("FLL-assisted PLL noise bandwidth, %.0f and %.0f Hz at %.0f ms",
                       real'(pll_bw) / 8.0, real'(fll_bw) / 8.0, period * 1.0e3),
@@ -533,29 +626,38 @@ linear model, %.2f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0
             measured < 1.03 * expected);
   endtask
 
-  // Noise-free carrier at a constant Doppler rate through a schedule of (N, bw, count) settings,
-  // closed with an ideal NCO that applies each update from the start of the next interval. The
-  // mean phase error of every interval is returned in cycles, with its start time.
+  // Noise-free carrier at a constant Doppler rate through a schedule of (N, bw, count, cut)
+  // settings, closed with an ideal NCO that applies each update from the start of the next
+  // interval. A cut ends the phase with a truncated dump of that many samples, as a RECFG inside
+  // an interval does. For every dump the mean phase error of its interval is returned in cycles
+  // with its start time, and the error of its new carrier word in Hz against the signal's
+  // frequency at the middle of the interval that the word governs.
   task automatic run_trajectory(int channel, int task_id, real rate_hz_s, int samples[$],
-                                int bw[$], int counts[$], output real errors[$],
-                                output real starts[$]);
-    real doppler_hz = 1000.0;
-    real offset = 0.0;  // NCO minus true phase at the interval start
-    real time_s = 0.0;
-    int  word = int'(doppler_hz / 40.92e6 * 4294967296.0);
-    int  k = 0;
+                                int bw[$], int counts[$], int cuts[$], output real errors[$],
+                                output real starts[$], output real frequency_errors[$]);
+    real    doppler_hz = 1000.0;
+    real    offset = 0.0;  // NCO minus true phase at the interval start
+    longint sample = 0;
+    int     word = int'(doppler_hz / 40.92e6 * 4294967296.0);
+    int     k = 0;
     errors.delete();
     starts.delete();
+    frequency_errors.delete();
     update_ready_percent = 100;
     record_ready_percent = 100;
     foreach (samples[phase]) begin
       for (int n = 0; n < counts[phase]; n++) begin
         dump_t d = '0;
-        real   period = real'(samples[phase]) / 40.92e6;
+        bit    last = (n == counts[phase] - 1) && (phase + 1 < samples.size());
+        bit    truncated = last && cuts[phase] > 0;
+        int    length = truncated ? cuts[phase] : samples[phase];
+        int    next = last ? samples[phase+1] : samples[phase];
+        real   time_s = real'(sample) / 40.92e6;
+        real   period = real'(length) / 40.92e6;
+        real   middle;
         real   re = 0.0;
         real   im = 0.0;
         real   error;
-        bit    last = (n == counts[phase] - 1) && (phase + 1 < samples.size());
 
         // mean phasor of true minus NCO phase over the interval, at 64 points
         for (int p = 0; p < 64; p++) begin
@@ -570,16 +672,17 @@ linear model, %.2f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0
         starts.push_back(time_s);
 
         d.loop.tcoh_samples = TCOH_SAMPLES_W'(samples[phase]);
-        d.next_tcoh_samples = TCOH_SAMPLES_W'(last ? samples[phase+1] : samples[phase]);
+        d.next_tcoh_samples = TCOH_SAMPLES_W'(next);
         d.early_spacing = SPACING_W'(2);
         d.loop.tcoh_periods = 8'd1;
         d.loop.pll_bw = 8'(bw[phase]);
         d.flags[FLAG_WIPED] = 1'b1;
+        d.flags[FLAG_TRUNCATED] = truncated;
         d.flags[FLAG_FIRST_OF_TASK] = (k == 0);
         d.flags[FLAG_FIRST_OF_GEN] = (n == 0);
         d.channel = CHAN_W'(channel);
         d.task_id = 8'(task_id);
-        d.epoch_time = 48'(longint'((time_s + period) * 40.92e6));
+        d.epoch_time = 48'(sample + longint'(length));
         d.carrier_ratio = 32'h002a_8000;
         d.carrier_freq = word;
         d.code_rate = 32'h4000_0000;
@@ -589,24 +692,28 @@ linear model, %.2f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0
         d.sums[TAP_L] = '{0, 32'd500000};
         send(d);
         drain(5000);
+        middle = (real'(sample + longint'(length)) + 0.5 * real'(next)) / 40.92e6;
+        frequency_errors.push_back(real'(last_carrier_word) * 40.92e6 / 4294967296.0 -
+                                   (doppler_hz + rate_hz_s * middle));
 
         // true phase and NCO phase advance over the interval
-        offset += real'(word) / 4294967296.0 * real'(samples[phase]) -
+        offset += real'(word) / 4294967296.0 * real'(length) -
             (doppler_hz * period + rate_hz_s * (time_s * period + 0.5 * period * period));
         offset -= $floor(offset + 0.5);
-        time_s += period;
+        sample += longint'(length);
         word = last_carrier_word;
         k++;
       end
     end
   endtask
 
-  // Largest phase error of the dumps that start in [from, to), in degrees
-  function automatic real largest(real errors[$], real starts[$], real from, real to);
+  // Largest magnitude of the values whose start lies in [from, to), times scale
+  function automatic real largest(real values[$], real starts[$], real from, real to,
+                                  real scale = 360.0);
     real result = 0.0;
-    foreach (errors[n])
+    foreach (values[n])
     if (starts[n] >= from - 1.0e-9 && starts[n] < to - 1.0e-9) begin
-      real magnitude = 360.0 * ((errors[n] < 0.0) ? -errors[n] : errors[n]);
+      real magnitude = scale * ((values[n] < 0.0) ? -values[n] : values[n]);
       if (magnitude > result) result = magnitude;
     end
     return result;
@@ -620,22 +727,24 @@ linear model, %.2f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0
   task automatic test_phase_continuity(bit allowance);
     localparam real Rate = 51.0;
     localparam real Window = 1.0;
-    real errors[$], starts[$], reference[$], reference_starts[$];
+    real errors[$], starts[$], frequencies[$];
+    real reference[$], reference_starts[$], reference_frequencies[$];
     real change[2] = '{3.0, 6.0};
     real period[3] = '{0.001, 0.02, 0.1};
     int start_errors = board.errors;
     bit ok = 1;
     run_trajectory(20, 31, Rate, '{40920, 818400, 4092000}, '{80, 80, 40}, '{3000, 150, 50},
-                   errors, starts);
+                   '{0, 0, 0}, errors, starts, frequencies);
     for (int c = 0; c < 2; c++) begin
       real seen;
       real envelope;
       real bound;
       if (c == 0)
-        run_trajectory(21, 32, Rate, '{40920}, '{80}, '{4000}, reference, reference_starts);
+        run_trajectory(21, 32, Rate, '{40920}, '{80}, '{4000}, '{0}, reference, reference_starts,
+                       reference_frequencies);
       else
-        run_trajectory(22, 33, Rate, '{40920, 818400}, '{80, 80}, '{3000, 200}, reference,
-                       reference_starts);
+        run_trajectory(22, 33, Rate, '{40920, 818400}, '{80, 80}, '{3000, 200}, '{0, 0}, reference,
+                       reference_starts, reference_frequencies);
       seen = largest(errors, starts, change[c], change[c] + Window);
       envelope = largest(reference, reference_starts, change[c] - Window, change[c] + Window);
       bound = envelope;
@@ -650,6 +759,116 @@ envelope without the change %.3f deg, bound %.3f deg", c + 1, change[c], seen, W
                 "carrier phase error within the envelope and the specified transient across tcoh 1, 20, 100 ms" :
                 "carrier phase error within the envelope across tcoh 1, 20, 100 ms and PLL 10, 5 Hz",
             ok && board.errors == start_errors);
+  endtask
+
+  // A bandwidth RECFG whose swap lands one code period (1 ms on L1) into a 20 ms and into a
+  // 100 ms interval, at 51 Hz/s, against the same run without the RECFG. The truncated dump's
+  // word must carry the signal's frequency at the middle of the new interval to within the
+  // reference's frequency envelope and one word LSB. Every dump in the window around the swap
+  // must keep its phase error within the reference's envelope plus the mean error that a
+  // phase-continuous NCO cannot avoid after a cut of M samples out of N, rate M (N - M) / 2
+  // cycles (with M and N in seconds), taken 5% over.
+  task automatic test_truncated_swap();
+    localparam real Rate = 51.0;
+    localparam int Cut = 40920;
+    real errors[$], starts[$], frequencies[$];
+    real reference[$], reference_starts[$], reference_frequencies[$];
+    int start_errors = board.errors;
+    bit ok = 1;
+    for (int c = 0; c < 2; c++) begin
+      real swap;
+      real window;
+      real interval;
+      real seen;
+      real envelope;
+      real transient;
+      real frequency;
+      real frequency_envelope;
+      int  truncated_index;
+      if (c == 0) begin
+        // 1 ms for 3 s, 20 ms at 10 Hz, cut 1 ms into the 100th interval, then 5 Hz
+        interval = 0.02;
+        run_trajectory(23, 34, Rate, '{40920, 818400, 818400}, '{80, 80, 40}, '{3000, 100, 100},
+                       '{0, Cut, 0}, errors, starts, frequencies);
+        run_trajectory(24, 35, Rate, '{40920, 818400}, '{80, 80}, '{3000, 200}, '{0, 0},
+                       reference, reference_starts, reference_frequencies);
+        truncated_index = 3000 + 99;
+        window = 1.0;
+      end else begin
+        // 1, 20 and 100 ms, cut 1 ms into the 30th 100 ms interval at 5 Hz, then 4 Hz
+        interval = 0.1;
+        run_trajectory(25, 36, Rate, '{40920, 818400, 4092000, 4092000}, '{80, 80, 40, 32},
+                       '{3000, 150, 30, 30}, '{0, 0, Cut, 0}, errors, starts, frequencies);
+        run_trajectory(26, 37, Rate, '{40920, 818400, 4092000}, '{80, 80, 40}, '{3000, 150, 70},
+                       '{0, 0, 0}, reference, reference_starts, reference_frequencies);
+        truncated_index = 3000 + 150 + 29;
+        window = 2.0;
+      end
+      swap = starts[truncated_index];
+      if ($test$plusargs("trace"))
+        for (int n = truncated_index - 3; n < truncated_index + 12; n++)
+          $display("  dump %0d at %.4f s: phase %.4f deg (reference %.4f), word %.4f Hz off (reference %.4f)",
+                   n, starts[n], 360.0 * errors[n], 360.0 * reference[n], frequencies[n],
+                   reference_frequencies[n]);
+      // the truncated dump's own sums cover the first millisecond only, which starts
+      // rate T^2 / 12 cycles off by design, and the loops ignore them
+      errors[truncated_index] = 0.0;
+      seen = largest(errors, starts, swap - window, swap + window);
+      envelope = largest(reference, reference_starts, swap - window, swap + window);
+      transient = 360.0 * Rate * (real'(Cut) / 40.92e6) * (interval - real'(Cut) / 40.92e6) / 2.0;
+      frequency = frequencies[truncated_index];
+      if (frequency < 0.0) frequency = -frequency;
+      frequency_envelope = largest(reference_frequencies, reference_starts, swap - window,
+                                   swap + window, 1.0);
+      $display("truncated swap: %.0f ms interval cut at 1 ms, %.3f s: largest phase error %.3f deg \
+within %.0f s, envelope without the RECFG %.3f deg, cut transient %.3f deg; word after the cut \
+%.4f Hz off, envelope %.4f Hz", interval * 1.0e3, swap, seen, window, envelope, transient,
+               frequency, frequency_envelope);
+      if (seen > envelope + 1.05 * transient) ok = 0;
+      if (frequency > frequency_envelope + 40.92e6 / 4294967296.0) ok = 0;
+    end
+    verdict("carrier phase and frequency across a RECFG 1 ms into a 20 ms and a 100 ms interval",
+            ok && board.errors == start_errors);
+  endtask
+
+  // BOC(1,1) code loop of E1C (40 samples a chip) at early spacings of 0.05 and 0.1 chip. The
+  // impulse is as large as the late tap allows within the main lobe, because the response must
+  // stand well above the truncation of the code word. As for BPSK, the Bn*T = 0.01 point runs at
+  // 10 Hz and T = 1 ms, since at 2.5 Hz and one 4 ms period the word truncation alone moves the
+  // figure by several percent.
+  task automatic test_boc_spacing();
+    int  spacings[2] = '{2, 4};
+    real impulses[2] = '{0.2, 0.16};
+    foreach (spacings[s]) begin
+      bandwidth_run_t runs[3];
+      runs[0] = code_run(80, 40920, spacings[s], 3000);
+      runs[1] = code_run(80, 818400, spacings[s], 600);
+      runs[2] = code_run(200, 818400, spacings[s], 600);
+      foreach (runs[r]) begin
+        runs[r].modulation = 1;
+        runs[r].code_rate = 107374182;
+        runs[r].delta = impulses[s];
+        test_bandwidth(runs[r], $sformatf(", BOC(1,1), early spacing %.2f chip",
+                                          0.025 * real'(spacings[s])));
+      end
+    end
+  endtask
+
+  // Every update taking effect 1,024 samples into the next interval, at the widest bandwidth
+  // field (31.875 Hz) on the shortest interval the specification admits and at 1 ms, and at
+  // 10 Hz at 1 ms
+  task automatic test_update_lag();
+    int settings[3][2] = '{'{255, 2046}, '{255, 40920}, '{80, 40920}};
+    for (int loop = 0; loop < 2; loop++) begin
+      foreach (settings[n]) begin
+        int updates = (settings[n][1] == 2046) ? 30000 : 6000;
+        bandwidth_run_t run = (loop == 0) ? carrier_run(settings[n][0], 0, settings[n][1], updates) :
+            code_run(settings[n][0], settings[n][1], 1, updates);
+        run.lag = 1024;
+        if (loop == 1) run.delta = 0.6;
+        test_bandwidth(run, ", lag 1,024 samples");
+      end
+    end
   endtask
 
   // 0.1 rad held constant at 10 Hz and 1 ms, loop open
@@ -701,9 +920,15 @@ envelope without the change %.3f deg, bound %.3f deg", c + 1, change[c], seen, W
     end else if ($test$plusargs("continuity")) begin
       test_phase_continuity(1'b0);
     end else if ($test$plusargs("dll_spacing")) begin
-      test_bandwidth(1'b1, 80, 40920, 0.01, 3000, 1);
-      test_bandwidth(1'b1, 80, 818400, 0.2, 600, 1);
-      test_bandwidth(1'b1, 200, 818400, 0.5, 600, 1);
+      test_bandwidth(code_run(80, 40920, 1, 3000), ", early and late half a chip apart");
+      test_bandwidth(code_run(80, 818400, 1, 600), ", early and late half a chip apart");
+      test_bandwidth(code_run(200, 818400, 1, 600), ", early and late half a chip apart");
+    end else if ($test$plusargs("boc_spacing")) begin
+      test_boc_spacing();
+    end else if ($test$plusargs("update_lag")) begin
+      test_update_lag();
+    end else if ($test$plusargs("truncated_swap")) begin
+      test_truncated_swap();
     end else begin
       test_table_readback();
       test_random(3000);
@@ -711,12 +936,12 @@ envelope without the change %.3f deg, bound %.3f deg", c + 1, change[c], seen, W
       test_records_off();
       test_reset_mid_traffic();
       test_small_error();
-      test_bandwidth(1'b0, 80, 40920, 0.01, 3000);
-      test_bandwidth(1'b0, 80, 818400, 0.2, 600);
-      test_bandwidth(1'b0, 200, 818400, 0.5, 600);
-      test_bandwidth(1'b1, 80, 40920, 0.01, 3000);
-      test_bandwidth(1'b1, 80, 818400, 0.2, 600);
-      test_bandwidth(1'b1, 200, 818400, 0.5, 600);
+      test_bandwidth(carrier_run(80, 0, 40920, 3000));
+      test_bandwidth(carrier_run(80, 0, 818400, 600));
+      test_bandwidth(carrier_run(200, 0, 818400, 600));
+      test_bandwidth(code_run(80, 40920, 2, 3000));
+      test_bandwidth(code_run(80, 818400, 2, 600));
+      test_bandwidth(code_run(200, 818400, 2, 600));
       test_fll_assisted(80, 40, 40920, 3000);
       test_fll_assisted(80, 40, 818400, 600);
     end
