@@ -1,6 +1,6 @@
 // Loop update engine: one micro-program per dump on shared arithmetic units
 //
-// A fixed program of 82 operations runs over a small register file and
+// A fixed program of 91 operations runs over a small register file and
 // four pipelined units (multiplier, adder, gain table, CORDIC). Operations
 // issue in order, one a clock, and wait only for their own operands, so
 // independent steps overlap in the unit pipelines. The dump and state inputs
@@ -24,6 +24,8 @@ module ppy_loop_engine
     input  logic         [TCOH_SAMPLES_W-1:0] start_samples,
     input  logic         [TCOH_SAMPLES_W-1:0] start_next_samples,
     input  logic         [              20:0] start_spacing_product,
+    input  logic                              start_boc,
+    input  logic         [       EPOCH_W-1:0] start_shortfall,
     input  logic         [              31:0] start_ratio,
     input  logic                              start_wiped,
     input  logic                              start_truncated,
@@ -40,7 +42,7 @@ module ppy_loop_engine
     output loop_state_t        done_state
 );
 
-  localparam int PROGRAM_LENGTH = 82;
+  localparam int PROGRAM_LENGTH = 91;
   localparam int PC_W = $clog2(PROGRAM_LENGTH);
   localparam int TERM_OFFSET = 48;
   localparam int PF_W = EXP_W + MANT_W;
@@ -58,6 +60,7 @@ module ppy_loop_engine
       op(OP_PF_MUL, R_GAIN0, R_BW_PLL, R_SCALE),
       op(OP_PF_MUL, R_GAIN1, R_BW_FLL, R_SCALE),
       op(OP_RATIO, R_GAIN2, R_NEXT_SAMPLES, R_SAMPLES),
+      op(OP_RATIO, R_GAIN9, R_SHORTFALL, R_SAMPLES, FIELD_LOW_U, FIELD_LOW_S),
       op(OP_IMUL, R_TEMP0, R_PROMPT_NORM, R_HISTORY),
       op(OP_IMUL, R_TEMP1, R_PROMPT_NORM, R_HISTORY, FIELD_HIGH_S, FIELD_HIGH_S),
       op(OP_IMUL, R_TEMP2, R_PROMPT_NORM, R_HISTORY, FIELD_HIGH_S, FIELD_LOW_S),
@@ -85,19 +88,27 @@ module ppy_loop_engine
       op(OP_PF_MUL, R_GAIN4, R_GAIN7, R_GAIN4),
       op(OP_TERM, R_TEMP0, R_PLL_ANGLE, R_GAIN3),
       op(OP_COEFF, R_GAIN3, R_ROW_PLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_P2),
+      op(OP_CHUNK, R_TEMP4, R_RATE, R_GAIN9, FIELD_LOW_S, FIELD_LOW_S, 6'd0),
       op(OP_PF_MUL, R_GAIN1, R_GAIN6, R_GAIN1),
       op(OP_COEFF, R_GAIN6, R_ROW_PLL, R_ZERO, FIELD_LOW_S, FIELD_LOW_S, COEFF_P1),
+      op(OP_CHUNK, R_TEMP5, R_RATE, R_GAIN9, FIELD_LOW_S, FIELD_LOW_S, 6'd16),
       op(OP_ADD, R_TEMP0, R_RATE, R_TEMP0),
       op(OP_PF_MUL, R_GAIN3, R_GAIN3, R_GAIN5),
+      op(OP_ADD, R_TEMP4, R_TEMP4, R_TEMP5),
       op(OP_PF_MUL, R_GAIN5, R_BW_DLL, R_SCALE),
+      op(OP_CHUNK, R_TEMP5, R_RATE, R_GAIN9, FIELD_LOW_S, FIELD_LOW_S, 6'd32),
       op(OP_PF_MUL, R_GAIN0, R_GAIN6, R_GAIN0),
       op(OP_TERM, R_TEMP1, R_FLL_ANGLE, R_GAIN4),
+      op(OP_ADD, R_TEMP4, R_TEMP4, R_TEMP5),
       op(OP_TERM, R_TEMP2, R_FLL_ANGLE, R_GAIN1),
+      op(OP_CHUNK, R_TEMP5, R_RATE, R_GAIN9, FIELD_LOW_S, FIELD_LOW_S, 6'd48),
       op(OP_TERM, R_TEMP3, R_PLL_ANGLE, R_GAIN3),
       op(OP_PF_MUL, R_GAIN1, R_GAIN5, R_SAMPLES),
+      op(OP_ADD, R_TEMP4, R_TEMP4, R_TEMP5),
       op(OP_ADD, R_TEMP0, R_TEMP0, R_TEMP1),
       op(OP_PF_MUL, R_GAIN0, R_GAIN0, R_GAIN8),
       op(OP_ADD, R_FREQ, R_FREQ, R_TEMP3),
+      op(OP_SUB, R_FREQ, R_FREQ, R_TEMP4),
       op(OP_LINEAR, R_DLL_ERROR, R_MAG_E, R_MAG_L),
       op(OP_CHUNK, R_TEMP1, R_TEMP0, R_GAIN2, FIELD_LOW_S, FIELD_LOW_S, 6'd0),
       op(OP_CHUNK, R_TEMP3, R_TEMP0, R_GAIN2, FIELD_LOW_S, FIELD_LOW_S, 6'd32),
@@ -228,7 +239,7 @@ module ppy_loop_engine
   endfunction
 
   // Register file and issue
-  logic        [        63:0] regs             [NUM_REGS];
+  logic        [        63:0] regs               [NUM_REGS];
   logic        [NUM_REGS-1:0] pending;
   logic                       running;
   logic        [    PC_W-1:0] pc;
@@ -247,8 +258,9 @@ module ppy_loop_engine
   logic                       truncated;
   logic                       same_interval;
   logic signed [   EXP_W-1:0] ratio_exponent;
+  logic signed [   EXP_W-1:0] shortfall_exponent;
   pf_t                        sigma;
-  logic signed [        22:0] sigma_difference;
+  logic signed [        23:0] sigma_difference;
   pf_t                        start_sigma;
 
   // Inputs read in place
@@ -266,6 +278,7 @@ module ppy_loop_engine
   assign regs[R_LAST_CARRIER] = {32'd0, start_state.last_carrier};
   assign regs[R_RATIO]        = {32'd0, start_ratio};
   assign regs[R_SIGMA]        = pf_word(sigma);
+  assign regs[R_SHORTFALL]    = pf_word(pf_norm(32'(start_shortfall)));
 
   // Operand selection as an AND-OR over the registers that the program reads
   always_comb begin
@@ -304,11 +317,19 @@ module ppy_loop_engine
 
   // Spacing factor and the exponent of the interval ratio, fixed for the dump
   always_comb begin
-    sigma_difference = 23'(SPACING_FULL) - 23'(start_spacing_product);
-    start_sigma.exponent = -EXP_W'(15);
-    if (sigma_difference < 23'(SPACING_MIN)) start_sigma.mantissa = MANT_W'(SPACING_MIN);
-    else if (sigma_difference > 23'(SPACING_MAX)) start_sigma.mantissa = MANT_W'(SPACING_MAX);
-    else start_sigma.mantissa = sigma_difference[MANT_W-1:0];
+    if (start_boc) begin
+      sigma_difference = 24'(BOC_SPACING_FULL) - {2'b00, start_spacing_product, 1'b0};
+      start_sigma.exponent = -EXP_W'(16);
+      if (sigma_difference < 24'(BOC_SPACING_MIN)) start_sigma.mantissa = MANT_W'(BOC_SPACING_MIN);
+      else if (sigma_difference > 24'(SPACING_MAX)) start_sigma.mantissa = MANT_W'(SPACING_MAX);
+      else start_sigma.mantissa = sigma_difference[MANT_W-1:0];
+    end else begin
+      sigma_difference = 24'(SPACING_FULL) - {3'b000, start_spacing_product};
+      start_sigma.exponent = -EXP_W'(15);
+      if (sigma_difference < 24'(SPACING_MIN)) start_sigma.mantissa = MANT_W'(SPACING_MIN);
+      else if (sigma_difference > 24'(SPACING_MAX)) start_sigma.mantissa = MANT_W'(SPACING_MAX);
+      else start_sigma.mantissa = sigma_difference[MANT_W-1:0];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -319,6 +340,14 @@ module ppy_loop_engine
       same_interval  <= start_same_interval;
       sigma          <= start_sigma;
       ratio_exponent <= regs[R_NEXT_SAMPLES][PF_W-1:MANT_W] - regs[R_SAMPLES][PF_W-1:MANT_W];
+    end
+  end
+
+  // The shortfall arrives with the start, so its exponent is taken a clock
+  // later. The shortfall ratio is issued well after that.
+  always_ff @(posedge clk) begin
+    if (running) begin
+      shortfall_exponent <= regs[R_SHORTFALL][PF_W-1:MANT_W] - regs[R_SAMPLES][PF_W-1:MANT_W];
     end
   end
 
@@ -616,7 +645,8 @@ module ppy_loop_engine
   typedef enum logic [1:0] {
     KIND_ANGLE,
     KIND_MAGNITUDE,
-    KIND_RATIO
+    KIND_RATIO,
+    KIND_SHORTFALL
   } cordic_kind_e;
 
   localparam int TAG_W = $bits(reg_e) + 4;
@@ -624,6 +654,7 @@ module ppy_loop_engine
   logic                        cordic_high_half;
   logic                        cordic_inverse_in;
   logic                        cordic_ratio;
+  logic                        cordic_shortfall;
   logic                        cordic_zero_in;
   cordic_kind_e                cordic_kind_in;
   logic signed  [  NORM_W-1:0] cordic_x;
@@ -653,9 +684,12 @@ module ppy_loop_engine
       cordic_x = operand_a[15:0];
       cordic_y = operand_a[31:16];
     end
+    cordic_shortfall = cordic_ratio && (current.field_a == FIELD_LOW_U);
     cordic_zero_in = ((current.opcode == OP_VECTOR_FLL) && !fll_enable) ||
-                     (truncated && (current.opcode inside {OP_VECTOR_PLL, OP_VECTOR_FLL, OP_LINEAR}));
+                     (truncated && (current.opcode inside {OP_VECTOR_PLL, OP_VECTOR_FLL, OP_LINEAR})) ||
+                     (cordic_shortfall && (operand_a[MANT_W-1:0] == '0));
     if (current.opcode == OP_VECTOR_MAG) cordic_kind_in = KIND_MAGNITUDE;
+    else if (cordic_shortfall) cordic_kind_in = KIND_SHORTFALL;
     else if (cordic_ratio) cordic_kind_in = KIND_RATIO;
     else cordic_kind_in = KIND_ANGLE;
   end
@@ -683,15 +717,21 @@ module ppy_loop_engine
 
   assign {cordic_dest, cordic_kind, cordic_zero, cordic_inverse} = cordic_tag;
 
-  // The ratio op with the high field gives N / N_next, the other N_next / N.
+  // The ratio op with the high field gives N / N_next, with the low
+  // unsigned field (N - M) / N, and otherwise N_next / N.
+  pf_t shortfall_pf;
+
   always_comb begin
     ratio_pf = pf_norm(32'(unsigned'(cordic_result)));
+    shortfall_pf = ratio_pf;
     ratio_pf.exponent = ratio_pf.exponent - EXP_W'(15) +
                         (cordic_inverse ? -ratio_exponent : ratio_exponent);
+    shortfall_pf.exponent = shortfall_pf.exponent - EXP_W'(15) + shortfall_exponent;
     if (same_interval) ratio_pf = PF_ONE;
     if (cordic_zero) cordic_value = '0;
     else if (cordic_kind == KIND_MAGNITUDE) cordic_value = 64'(cordic_magnitude);
     else if (cordic_kind == KIND_RATIO) cordic_value = pf_word(ratio_pf);
+    else if (cordic_kind == KIND_SHORTFALL) cordic_value = pf_word(shortfall_pf);
     else cordic_value = 64'(unsigned'(cordic_result));
   end
 

@@ -133,6 +133,10 @@ module ppy_loops
   logic                           fll_enable_q;
   logic                           same_interval_q;
   logic        [            20:0] spacing_product_q;
+  logic                           reseed_q;
+  logic        [     EPOCH_W-1:0] elapsed_q;
+  logic        [     EPOCH_W-1:0] shortfall_q;
+  logic        [       EPOCH_W:0] shortfall;
 
   ppy_ram_1p #(
       .DEPTH(NUM_CHANNELS),
@@ -163,6 +167,21 @@ module ppy_loops
       same_interval_q <= (dump_q.next_tcoh_samples == dump_q.loop.tcoh_samples) ||
                          (dump_q.next_tcoh_samples == '0);
       spacing_product_q <= 21'(dump_q.early_spacing) * 21'(dump_q.code_rate[31:16]);
+      reseed_q <= reseed;
+      elapsed_q <= dump_q.epoch_time[EPOCH_W-1:0] - state_read.last_epoch;
+    end
+  end
+
+  // Samples that a truncated interval fell short of a whole one, zero for
+  // every other dump
+  assign shortfall = (EPOCH_W + 1)'(dump_q.loop.tcoh_samples) - {1'b0, elapsed_q};
+
+  always_ff @(posedge core_clk) begin
+    if (control == S_START) begin
+      if (dump_q.flags[FLAG_TRUNCATED] && !reseed_q && (elapsed_q != '0) && !shortfall[EPOCH_W] &&
+          (shortfall != '0))
+        shortfall_q <= shortfall[EPOCH_W-1:0];
+      else shortfall_q <= '0;
     end
   end
 
@@ -193,6 +212,8 @@ module ppy_loops
       .start_samples        (dump_q.loop.tcoh_samples),
       .start_next_samples   (dump_q.next_tcoh_samples),
       .start_spacing_product(spacing_product_q),
+      .start_boc            (dump_q.modulation != MOD_BPSK),
+      .start_shortfall      (shortfall_q),
       .start_ratio          (dump_q.carrier_ratio),
       .start_wiped          (dump_q.flags[FLAG_WIPED]),
       .start_truncated      (dump_q.flags[FLAG_TRUNCATED]),
@@ -209,8 +230,9 @@ module ppy_loops
   );
 
   always_comb begin
-    done_state         = engine_state;
-    done_state.task_id = dump_q.task_id;
+    done_state            = engine_state;
+    done_state.task_id    = dump_q.task_id;
+    done_state.last_epoch = dump_q.epoch_time[EPOCH_W-1:0];
   end
 
   // Records

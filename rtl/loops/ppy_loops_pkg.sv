@@ -28,10 +28,15 @@ package ppy_loops_pkg;
   // Gain of exactly one, used when the interval length does not change
   localparam pf_t PF_ONE = '{exponent: -10'sd15, mantissa: 16'd32768};
 
-  // Spacing factor limits
+  // Spacing factor limits, BPSK in units of 2^-15 and BOC in units of 2^-16
   localparam int SPACING_FULL = 65536;
   localparam int SPACING_MIN = 4096;
   localparam int SPACING_MAX = 65535;
+  localparam int BOC_SPACING_FULL = 43691;
+  localparam int BOC_SPACING_MIN = 8192;
+
+  // Low bits of the epoch time kept for the length of a truncated interval
+  localparam int EPOCH_W = 24;
 
   // CORDIC
   localparam int CORDIC_ITERATIONS = 16;
@@ -44,6 +49,7 @@ package ppy_loops_pkg;
     logic signed [63:0] code_integrator;
     logic signed [63:0] freq_rate;
     logic signed [63:0] freq_integrator;
+    logic [EPOCH_W-1:0] last_epoch;
     logic [31:0]        last_carrier;
     logic [15:0]        history_q;
     logic [15:0]        history_i;
@@ -69,6 +75,7 @@ package ppy_loops_pkg;
     R_LAST_CARRIER,
     R_RATIO,
     R_SIGMA,
+    R_SHORTFALL,
     R_FREQ,
     R_RATE,
     R_CODE,
@@ -95,6 +102,7 @@ package ppy_loops_pkg;
     R_GAIN6,
     R_GAIN7,
     R_GAIN8,
+    R_GAIN9,
     R_ROW_PLL,
     R_ROW_FLL,
     R_ROW_DLL,
@@ -102,8 +110,8 @@ package ppy_loops_pkg;
     R_CARRIER_STEP,
     R_CODE_WORD
   } reg_e;
-  localparam int NUM_REGS = 46;
-  localparam int FIRST_STORED_REG = 14;
+  localparam int NUM_REGS = 48;
+  localparam int FIRST_STORED_REG = 15;
 
   // Stored width of each register, in reg_e order
   function automatic int reg_width(reg_e r);
