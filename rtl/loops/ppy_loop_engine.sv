@@ -260,7 +260,8 @@ module ppy_loop_engine
   logic signed [   EXP_W-1:0] ratio_exponent;
   logic signed [   EXP_W-1:0] shortfall_exponent;
   pf_t                        sigma;
-  logic signed [        23:0] sigma_difference;
+  logic signed [        22:0] sigma_difference;
+  logic signed [        22:0] sigma_floor;
   pf_t                        start_sigma;
 
   // Inputs read in place
@@ -318,18 +319,17 @@ module ppy_loop_engine
   // Spacing factor and the exponent of the interval ratio, fixed for the dump
   always_comb begin
     if (start_boc) begin
-      sigma_difference = 24'(BOC_SPACING_FULL) - {2'b00, start_spacing_product, 1'b0};
+      sigma_difference = 23'(BOC_SPACING_FULL) - {1'b0, start_spacing_product, 1'b0};
+      sigma_floor = 23'(BOC_SPACING_MIN);
       start_sigma.exponent = -EXP_W'(16);
-      if (sigma_difference < 24'(BOC_SPACING_MIN)) start_sigma.mantissa = MANT_W'(BOC_SPACING_MIN);
-      else if (sigma_difference > 24'(SPACING_MAX)) start_sigma.mantissa = MANT_W'(SPACING_MAX);
-      else start_sigma.mantissa = sigma_difference[MANT_W-1:0];
     end else begin
-      sigma_difference = 24'(SPACING_FULL) - {3'b000, start_spacing_product};
+      sigma_difference = 23'(SPACING_FULL) - 23'(start_spacing_product);
+      sigma_floor = 23'(SPACING_MIN);
       start_sigma.exponent = -EXP_W'(15);
-      if (sigma_difference < 24'(SPACING_MIN)) start_sigma.mantissa = MANT_W'(SPACING_MIN);
-      else if (sigma_difference > 24'(SPACING_MAX)) start_sigma.mantissa = MANT_W'(SPACING_MAX);
-      else start_sigma.mantissa = sigma_difference[MANT_W-1:0];
     end
+    if (sigma_difference < sigma_floor) start_sigma.mantissa = MANT_W'(sigma_floor);
+    else if (sigma_difference > 23'(SPACING_MAX)) start_sigma.mantissa = MANT_W'(SPACING_MAX);
+    else start_sigma.mantissa = sigma_difference[MANT_W-1:0];
   end
 
   always_ff @(posedge clk) begin
