@@ -72,8 +72,9 @@ module ppy_loops
   end
 
   ppy_ram_1r1w #(
-      .DEPTH(NUM_CHANNELS),
-      .WIDTH(DUMP_W)
+      .DEPTH       (NUM_CHANNELS),
+      .WIDTH       (DUMP_W),
+      .SMALL_MACROS(1'b1)
   ) u_dump_fifo (
       .clk       (core_clk),
       .write_en  (dump_push),
@@ -138,16 +139,20 @@ module ppy_loops
   logic        [     EPOCH_W-1:0] shortfall_q;
   logic        [       EPOCH_W:0] shortfall;
 
-  ppy_ram_1p #(
-      .DEPTH(NUM_CHANNELS),
-      .WIDTH(STATE_W)
+  // The state sits in macros at every size, because at a few channels its
+  // flops and read multiplexer cost more than the tiles.
+  ppy_ram_1r1w #(
+      .DEPTH       (NUM_CHANNELS),
+      .WIDTH       (STATE_W),
+      .SMALL_MACROS(1'b1)
   ) u_state (
-      .clk  (core_clk),
-      .en   ((control == S_DUMP) || engine_done),
-      .we   (engine_done),
-      .addr (engine_done ? dump_q.channel[SLOT_W-1:0] : fifo_read_data.channel[SLOT_W-1:0]),
-      .wdata(done_state),
-      .rdata(state_read)
+      .clk       (core_clk),
+      .write_en  (engine_done),
+      .write_addr(dump_q.channel[SLOT_W-1:0]),
+      .write_data(done_state),
+      .read_en   (control == S_DUMP),
+      .read_addr (fifo_read_data.channel[SLOT_W-1:0]),
+      .read_data (state_read)
   );
 
   always_comb begin
