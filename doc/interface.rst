@@ -1953,9 +1953,9 @@ BOC(1,1) and TMBOC, taken from the dump's ``modulation``. With
 For BPSK, taps one chip apart (Δ = 0.5) give σ ≈ 1, and the clamp holds σ
 at 1/8 for a spacing of 15/16 chip or more, where the discriminator has no
 linear range left. The BOC clamp holds σ at 1/8 in the same way once less
-than 1/16 chip of linear range is left, from Δ = 13/48 chip on. For example, on a 1.023 Mcps code at 40.92 Msps
-(``code_rate`` = 107,374,182, *p* = 6,552) with *d*\ :sub:`1` = 4 samples,
-Δ = 0.1 chip and σ = (58984, -15) ≈ 1.8 for BPSK and (30587, -16) ≈ 0.467
+than 1/16 chip of linear range is left, from Δ = 13/48 chip on. For
+example, on a 1.023 Mcps code at 40.92 Msps (``code_rate`` = 107,374,182,
+*p* = 6,552) with *d*\ :sub:`1` = 4 samples, Δ = 0.1 chip and σ = (58984, -15) ≈ 1.8 for BPSK and (30587, -16) ≈ 0.467
 for BOC(1,1).
 
 For TMBOC the factor fits the BOC(1,1) chips only. The four BOC(6,1) chips
@@ -2215,7 +2215,7 @@ after the change and 1 s either side of it in the reference run.
    * - DLL noise bandwidth of BOC(1,1) at Bn·T = 0.01, 0.2, 0.5, early spacing 0.1 chip
      - within 3% of Bn
      - not measured yet
-   * - PLL and DLL noise bandwidth at 31.875 Hz with *L* = 1,024, at 2,046 samples and at T = 1 ms
+   * - PLL and DLL noise bandwidth at 31.875 Hz with the block lag, at 2,046 samples and at T = 1 ms
      - within 3% of Bn
      - not measured yet
    * - PLL 10 Hz with FLL 5 Hz, noise bandwidth at T = 1 ms and 20 ms

@@ -594,13 +594,17 @@ is built.
 Dump queue and state
 ~~~~~~~~~~~~~~~~~~~~
 
-Dumps queue in a ``ppy_ram_1r1w`` FIFO of ``NUM_CHANNELS`` entries of 565
+Dumps queue in a ``ppy_ram_1r1w`` FIFO of ``NUM_CHANNELS`` entries of 567
 bits, one block's worth, and the correlator is not held off. Filter state
-lives in a ``ppy_ram_1p`` of ``NUM_CHANNELS`` entries of 265 bits
+lives in a second ``ppy_ram_1r1w`` of ``NUM_CHANNELS`` entries of 289 bits
 (``loop_state_t``: the three 64-bit integrators, the last carrier word, the
-stored prompt for the FLL, a valid bit and the task number). A dump is
-taken only when the output FIFOs can hold its results. The control sequence
-per dump is:
+low 24 bits of the last epoch time, the stored prompt for the FLL, a valid
+bit and the task number), read in ``S_DUMP`` and written when the engine
+finishes. Both RAMs are built from macros at every size (``SMALL_MACROS``).
+At 8 channels the state alone is 2,312 bits, below the wrapper's usual
+threshold, and in flops with its read multiplexer it cost about 9,000
+cells. A dump is taken only when the output FIFOs can hold its results. The
+control sequence per dump is:
 
 .. list-table::
    :header-rows: 1
@@ -612,22 +616,22 @@ per dump is:
    * - ``S_DUMP``
      - dump arrives from the FIFO RAM and the state RAM read is issued
    * - ``S_STATE``
-     - DUMP record pushed, reseed decided, interval flag and spacing product registered
+     - DUMP record pushed, reseed decided, interval flag, spacing product and elapsed samples *M* registered
    * - ``S_START``
-     - engine started
+     - engine started, shortfall *N* - *M* of a truncated dump registered (0 for every other dump)
    * - ``S_RUN``
      - wait for the engine, then write the state back and push the update and UPDATE record
 
 Loop engine
 ~~~~~~~~~~~
 
-``ppy_loop_engine`` runs one fixed micro-program of 82 operations per dump.
+``ppy_loop_engine`` runs one fixed micro-program of 91 operations per dump.
 Operations issue in order, one a clock, and an operation waits only while
 one of its registers has a result pending. The program is ordered by a list
 schedule over its data dependences, so that independent steps fill the gaps
 of the unit pipelines, and the adds of the filter update run as trees. With
-the unit latencies below the schedule takes 97 clocks from start to done,
-and a dump 101 clocks in the unit with its four control states, against the
+the unit latencies below the schedule takes 111 clocks from start to done,
+and a dump 115 clocks in the unit with its four control states, against the
 136 that 48 back-to-back dumps allow. Four pipelined units share the work:
 
 .. list-table::
@@ -656,7 +660,7 @@ runs. Each stored register has its own width (64 bits for the integrators
 and the wide temporaries, 26 for a gain, 16 for an angle), and write ports
 and operand paths exist only where an operation of the program uses them.
 Both are derived from the program at elaboration. The bandwidth terms,
-interval ratios and gains share nine gain registers, and the wide
+interval ratios and gains share ten gain registers, and the wide
 intermediate values six temporaries, assigned by their live ranges over
 the scheduled program. We keep the register file in flops rather than a
 RAM because the program reads two operands and the units write up to four
@@ -668,17 +672,28 @@ dump FIFO and the state in 12 RAM macros) and a worst setup slack of
 
 Two values are fixed for a dump and are formed before the engine starts:
 the spacing factor σ, from the product of the early spacing and the high
-half of the code rate taken in ``S_STATE``, and the flag that the interval
-length does not change, which makes both interval ratios exactly one. The
-ratio operation runs the CORDIC in its ratio form on the two mantissas and
-adds the exponent difference of the two lengths when it writes the result.
+half of the code rate taken in ``S_STATE`` and the dump's modulation, and
+the flag that the interval length does not change, which makes both
+interval ratios exactly one. The ratio operation runs the CORDIC in its
+ratio form on the two mantissas and adds the exponent difference of the two
+lengths when it writes the result.
+
+The truncated-dump term S(*R*', q) is formed from the stored rate *R*
+rather than from *R*', early in the program while the CORDIC works on the
+discriminators, so it stays off the path to the carrier word. The two are
+equal whenever the term is not zero, because a truncated dump runs with
+zero discriminators and *R*' = *R*. The third ratio gives q, which is
+written as zero when the shortfall is zero, and its four pieces are summed
+into a temporary and subtracted from *F* before the carrier word is formed.
+The shortfall's exponent is registered one clock after the start, and the
+ratio that uses it is issued later than that.
 
 The CORDIC runs iteration *i* and *i* + 8 on the same stage. An operation
 that has passed stage 7 once loops back into stage 0, and the engine holds
 a CORDIC operation in the clock before that happens, so at most eight
-operations enter in any sixteen clocks. A dump needs seven (three
-vectorings, the FLL angle, the DLL quotient and the two interval ratios),
-so the fold costs at most a clock of issue.
+operations enter in any sixteen clocks. A dump needs eight (three
+vectorings, the FLL angle, the DLL quotient, the two interval ratios and the
+shortfall ratio), so the fold costs at most a clock of issue.
 
 The gain ROM is generated by ``dv/unit/loops/gen_gain_table.py``, which
 also writes the table in the specification. It holds 17 rows of five
