@@ -120,3 +120,62 @@ updates (%.3f deg before), envelope without the change %.3f deg over %0d updates
     end
   endtask
 endclass
+
+// Early spacing against the BOC(1,1) main lobe on E1C at 40 samples a chip. TRK and RECFG with
+// 3 d1 at or above the samples per chip are rejected with BAD_SPACING, before the tcoh check, on
+// BOC(1,1) and TMBOC descriptors alike. The channel then tracks at 0.1 chip and is moved to
+// 13 samples, the last spacing accepted, where the spacing factor sits on its clamp, and the
+// model checks every UPDATE of both spacings bit-exactly.
+class ppy_tb_test_boc_spacing extends ppy_tb_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 12_000_000;
+  endfunction
+
+  task automatic body();
+    bit code[];
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    ppy_tb_signal signal;
+    longint unsigned start;
+    int channel = rng.below(env.num_channels);
+
+    setup_bands();
+    env.set_ctrl(1, 1);
+    random_code(code, 4092);
+    env.load_code(7, code);
+    signal = make_signal(code, MOD_BOC11, L1ChipRate, L1Carrier, -2.3e6, -2210.0, 50.0,
+                         env.fe.core_time + 6000);
+    env.fe.signals.push_back(signal);
+
+    // rejected TRKs start nothing
+    env.trk_args(args, channel, DescE1, signal, 7, 14, 14, 1, 80, 0, 8, env.fe.core_time - 1);
+    env.command(OP_TRK, args, ACK_BAD_SPACING, ack, "TRK BOC(1,1) with d1 14 of 40");
+    env.trk_args(args, channel, DescL1c, signal, 7, 20, 31, 1, 80, 0, 8, env.fe.core_time - 1);
+    env.command(OP_TRK, args, ACK_BAD_SPACING, ack, "TRK TMBOC with d1 20 of 40");
+    env.trk_args(args, channel, DescE1, signal, 7, 14, 14, 0, 80, 0, 8, env.fe.core_time - 1);
+    env.command(OP_TRK, args, ACK_BAD_SPACING, ack, "TRK BOC(1,1) bad spacing and tcoh");
+    args = '{default: 0};
+    args[0] = 32'(channel);
+    env.command(OP_STOP, args, ACK_BAD_STATE, ack, "STOP after the rejected TRKs");
+
+    env.track(channel, DescE1, signal, 7, 4, 8, 1, 80, 0, 8, start);
+    wait_dumps(channel, 2, 5_500_000);
+
+    // RECFG past the lobe, then to its last spacing
+    args = '{default: 0};
+    args[0] = 32'(channel);
+    args[1] = {3'd0, 5'd14, 3'd0, 5'd14, 16'd0};
+    args[5] = common_word5(1, 80, 0, 8);
+    env.command(OP_RECFG, args, ACK_BAD_SPACING, ack, "RECFG BOC(1,1) to d1 14");
+    args[5] = common_word5(0, 80, 0, 8);
+    env.command(OP_RECFG, args, ACK_BAD_SPACING, ack, "RECFG BOC(1,1) bad spacing and tcoh");
+    args[1] = {3'd0, 5'd14, 3'd0, 5'd13, 16'd0};
+    args[5] = common_word5(1, 80, 0, 16);
+    env.command(OP_RECFG, args, ACK_OK, ack, "RECFG BOC(1,1) to d1 13");
+    wait_dumps(channel, env.dumps[channel].size() + 2, 5_500_000);
+  endtask
+endclass

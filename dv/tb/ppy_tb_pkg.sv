@@ -173,6 +173,10 @@ package ppy_tb_pkg;
         ppy_tb_test_loop_continuity loop_continuity = new(env);
         return loop_continuity;
       end
+      "boc_spacing": begin
+        ppy_tb_test_boc_spacing boc_spacing = new(env);
+        return boc_spacing;
+      end
       default: begin
         ppy_tb_test search_test = make_search_test(name, env);
         return search_test != null ? search_test : make_random_test(name, env);

@@ -57,6 +57,32 @@ test-loops-continuity: test-loops-build
 # The same within the transient that the loop arithmetic allows at a tcoh change
 test-loops-transient: test-loops-build
 	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv +continuity_transient
+
+# Carrier phase and frequency across a bandwidth RECFG one code period into an interval
+test-loops-truncated-swap: test-loops-build
+	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv +truncated_swap
+
+# DLL noise bandwidth of BOC(1,1) at two early spacings
+test-loops-boc-spacing: test-loops-build
+	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv +boc_spacing
+
+# PLL and DLL noise bandwidth with the updates taking effect at the next block
+test-loops-update-lag: test-loops-build
+	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv +update_lag
+
+# The same with every update 1,024 samples late
+test-loops-update-lag-worst: test-loops-build
+	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv +update_lag_worst
+
+# Linearized loops with the specification's gains: FLL-assisted noise bandwidth and poles, and
+# the effect of the block lag
+loop-response:
+	python3 dv/unit/loops/loop_response.py assisted
+	python3 dv/unit/loops/loop_response.py lag
+
+.PHONY: test-loops-truncated-swap test-loops-boc-spacing test-loops-update-lag \
+  test-loops-update-lag-worst loop-response
+
 include dv/unit/correlator/correlator.mk
 include dv/unit/chan_mgr/chan_mgr.mk
 include dv/unit/loops/pll_variance.mk

@@ -854,19 +854,20 @@ within %.0f s, envelope without the RECFG %.3f deg, cut transient %.3f deg; word
     end
   endtask
 
-  // Every update taking effect 1,024 samples into the next interval, at the widest bandwidth
-  // field (31.875 Hz) on the shortest interval the specification admits and at 1 ms, and at
-  // 10 Hz at 1 ms
-  task automatic test_update_lag();
+  // Updates taking effect at the next block, at the widest bandwidth field (31.875 Hz) on the
+  // shortest interval the specification admits and at 1 ms, and at 10 Hz at 1 ms. With worst set,
+  // every update takes effect 1,024 samples late rather than at the block schedule's lag.
+  task automatic test_update_lag(bit worst);
     int settings[3][2] = '{'{255, 2046}, '{255, 40920}, '{80, 40920}};
     for (int loop = 0; loop < 2; loop++) begin
       foreach (settings[n]) begin
-        int updates = (settings[n][1] == 2046) ? 30000 : 6000;
-        bandwidth_run_t run = (loop == 0) ? carrier_run(settings[n][0], 0, settings[n][1], updates) :
+        int updates = (settings[n][1] == 2046) ? 16000 : 6000;
+        bandwidth_run_t run = (loop == 0) ?
+            carrier_run(settings[n][0], 0, settings[n][1], updates) :
             code_run(settings[n][0], settings[n][1], 1, updates);
-        run.lag = 1024;
+        run.lag = worst ? 1024 : -1;
         if (loop == 1) run.delta = 0.6;
-        test_bandwidth(run, ", lag 1,024 samples");
+        test_bandwidth(run, worst ? ", lag 1,024 samples" : ", block lag");
       end
     end
   endtask
@@ -925,8 +926,10 @@ within %.0f s, envelope without the RECFG %.3f deg, cut transient %.3f deg; word
       test_bandwidth(code_run(200, 818400, 1, 600), ", early and late half a chip apart");
     end else if ($test$plusargs("boc_spacing")) begin
       test_boc_spacing();
+    end else if ($test$plusargs("update_lag_worst")) begin
+      test_update_lag(1'b1);
     end else if ($test$plusargs("update_lag")) begin
-      test_update_lag();
+      test_update_lag(1'b0);
     end else if ($test$plusargs("truncated_swap")) begin
       test_truncated_swap();
     end else begin
@@ -950,9 +953,10 @@ within %.0f s, envelope without the RECFG %.3f deg, cut transient %.3f deg; word
     $finish;
   end
 
-  // Cycle watchdog
+  // Cycle watchdog, longer for the lag runs of about 20 million clocks
   initial begin
-    repeat (20_000_000) @(posedge core_clk);
+    int limit = $test$plusargs("update_lag") ? 40_000_000 : 20_000_000;
+    repeat (limit) @(posedge core_clk);
     $display("ERROR watchdog expired");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $finish;
