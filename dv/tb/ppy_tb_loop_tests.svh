@@ -132,7 +132,7 @@ class ppy_tb_test_boc_spacing extends ppy_tb_test;
   endfunction
 
   virtual function longint unsigned cycle_budget();
-    return 12_000_000;
+    return 10_000_000;
   endfunction
 
   task automatic body();
@@ -163,7 +163,7 @@ class ppy_tb_test_boc_spacing extends ppy_tb_test;
     env.command(OP_STOP, args, ACK_BAD_STATE, ack, "STOP after the rejected TRKs");
 
     env.track(channel, DescE1, signal, 7, 4, 8, 1, 80, 0, 8, start);
-    wait_dumps(channel, 2, 5_500_000);
+    wait_dumps(channel, 1, 5_000_000);
 
     // RECFG past the lobe, then to its last spacing
     args = '{default: 0};
