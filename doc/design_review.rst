@@ -253,11 +253,13 @@ fault.
        with the right advance). At tcoh 100 ms and 1 Hz the step is 5 Hz
        and the loop slips.
      - high
-     - None yet. The fix is to advance *F* by
-       R' (2\ *M* + *N*\ :sub:`next` - *N*) / (2\ *N*) with *M* taken from
-       the dump's epoch time and the previous one, one more ratio operation.
-       It is a known issue.
-     - None yet. The continuity runs swap only on interval ends.
+     - *F* advances by *R*' (2\ *M* + *N*\ :sub:`next` - *N*) / (2\ *N*).
+       The state keeps the low 24 bits of the last epoch time, *M* is the
+       difference to the dump's, and the mean-rate advance is reduced by
+       S(*R*', q) with q = (*N* - *M*) / *N* from one more ratio operation
+       (Loop arithmetic, Interval changes). The term is zero for every
+       untruncated dump, so that path is unchanged bit for bit.
+     - TEST_R41
    * - R4-2
      - The spacing factor σ = 2 - 2Δ fits a BPSK correlation, but BOC(1,1)
        and TMBOC channels are tracked with a BOC replica, whose main lobe
@@ -267,10 +269,14 @@ fault.
        Bn·T = 0.1 and an unstable loop at 0.5. From 14 samples on the BOC
        slope changes sign.
      - high
-     - None yet. The fix is to carry the modulation in the dump, use
-       σ = (2 - 6Δ) / 3 for BOC and reject spacings beyond the BOC linear
-       range. It is a known issue.
-     - None yet. ``test-loops-dll-spacing`` measures BPSK only.
+     - The dump carries the replica modulation, and a BOC(1,1) or TMBOC dump
+       takes σ = (2 - 6Δ) / 3, held at 1/8 from 13/48 chip on (Loop
+       arithmetic, Gains). TRK and RECFG reject 3 × *d*\ :sub:`1` at or
+       above the samples per chip for a BOC descriptor with
+       ``BAD_SPACING``. The factor does not fit TMBOC, whose BOC(6,1) chips
+       change the slope with the spacing, and the TMBOC code-loop bandwidth
+       is not specified.
+     - TEST_R42
    * - R4-3
      - The correction table and the bandwidth measurements apply an update
        from the first sample of the next interval, but the NCO takes it from
@@ -279,9 +285,14 @@ fault.
        specification admits (1,023 chips at 2 samples a chip, one period,
        2,046 samples) it gives 2.88 times Bn at 0.5.
      - medium
-     - None yet. Either design the table for the worst lag of 1,024 / *N*
-       or lower the Bn·T limit for short intervals. It is a known issue.
-     - None yet.
+     - No change to the arithmetic and no new reject. Both cases need a
+       bandwidth (500 Hz and 10 kHz) far beyond the 31.875 Hz that a
+       bandwidth field can hold. At that limit the lag raises the noise
+       bandwidth by at most 0.27% at every admitted tcoh and Bn·T, with the
+       worst lag in every interval. The specification states the lag and
+       the bound (Loop arithmetic, The correction table), and the table
+       generator checks the bound.
+     - TEST_R43
    * - R4-4
      - The worked example of the code refinement uses a lane rate
        *R*\ :sub:`b` and an input rate *R*\ :sub:`in` that no single ACQ

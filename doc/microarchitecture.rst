@@ -602,8 +602,8 @@ low 24 bits of the last epoch time, the stored prompt for the FLL, a valid
 bit and the task number), read in ``S_DUMP`` and written when the engine
 finishes. Both RAMs are built from macros at every size (``SMALL_MACROS``).
 At 8 channels the state alone is 2,312 bits, below the wrapper's usual
-threshold, and in flops with its read multiplexer it cost about 9,000
-cells. A dump is taken only when the output FIFOs can hold its results. The
+threshold, and its flops and read multiplexer would put the unit over its
+40,000-cell budget. A dump is taken only when the output FIFOs can hold its results. The
 control sequence per dump is:
 
 .. list-table::
@@ -666,9 +666,13 @@ the scheduled program. We keep the register file in flops rather than a
 RAM because the program reads two operands and the units write up to four
 results in one clock.
 
-``make synth-unit UNIT=ppy_loops`` gives 37,398 cells at full size (the
-dump FIFO and the state in 12 RAM macros) and a worst setup slack of
-+389 ps at the slow corner on the synthesized netlist.
+``make synth-unit UNIT=ppy_loops UNIT_CHANNELS=8 UNIT_LANES=64`` gives
+38,796 cells with the dump FIFO and the state in 20 RAM macros, and
+``make synth-unit UNIT=ppy_loops`` gives 39,024 cells in 15 macros at full
+size. The worst setup slack at the slow corner on the synthesized netlist
+is +488.6 ps and +643.9 ps. Note that the flow keeps the netlist of an
+earlier run in the unit's work area, so the work area must be removed
+before a run at another size.
 
 Two values are fixed for a dump and are formed before the engine starts:
 the spacing factor σ, from the product of the early spacing and the high
