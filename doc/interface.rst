@@ -1948,12 +1948,15 @@ BOC(1,1) and TMBOC, taken from the dump's ``modulation``. With
 ``early_spacing``::
 
   σ = (clamp(65536 - p, 4096, 65535), -15)        BPSK
-  σ = (clamp(43691 - 2p, 8192, 65535), -16)       BOC(1,1) and TMBOC
+  σ = (clamp(43691 - 2p, 256, 65535), -16)        BOC(1,1) and TMBOC
 
 For BPSK, taps one chip apart (Δ = 0.5) give σ ≈ 1, and the clamp holds σ
 at 1/8 for a spacing of 15/16 chip or more, where the discriminator has no
-linear range left. The BOC clamp holds σ at 1/8 in the same way once less
-than 1/16 chip of linear range is left, from Δ = 13/48 chip on. For
+linear range left. The BOC factor is not held at 1/8, because TRK and
+RECFG admit BOC spacings up to just below Δ = 1/3 chip, where σ must fall
+as low as 2 / (3 × samples per chip). The lowest admitted case is
+*d*\ :sub:`1` = 20 at 61 samples a chip, with σ ≈ 0.011 (a mantissa of
+731), so the clamp at 1/256 is only reached beyond the admitted spacings. For
 example, on a 1.023 Mcps code at 40.92 Msps (``code_rate`` = 107,374,182,
 *p* = 6,552) with *d*\ :sub:`1` = 4 samples, Δ = 0.1 chip and σ = (58984, -15) ≈ 1.8 for BPSK and (30587, -16) ≈ 0.467
 for BOC(1,1).

@@ -33,7 +33,7 @@ package ppy_loops_pkg;
   localparam int SPACING_MIN = 4096;
   localparam int SPACING_MAX = 65535;
   localparam int BOC_SPACING_FULL = 43691;
-  localparam int BOC_SPACING_MIN = 8192;
+  localparam int BOC_SPACING_MIN = 256;
 
   // Low bits of the epoch time kept for the length of a truncated interval
   localparam int EPOCH_W = 24;
