@@ -259,7 +259,11 @@ fault.
        S(*R*', q) with q = (*N* - *M*) / *N* from one more ratio operation
        (Loop arithmetic, Interval changes). The term is zero for every
        untruncated dump, so that path is unchanged bit for bit.
-     - TEST_R41
+     - ``test-loops-truncated-swap`` cuts 20 ms and 100 ms intervals 1 ms in
+       at 51 Hz/s and checks the new carrier word and the phase error
+       against the run without the cut, with every update checked
+       bit-exactly against the model, as ``test-loops`` does for random
+       dumps.
    * - R4-2
      - The spacing factor σ = 2 - 2Δ fits a BPSK correlation, but BOC(1,1)
        and TMBOC channels are tracked with a BOC replica, whose main lobe
@@ -270,13 +274,15 @@ fault.
        slope changes sign.
      - high
      - The dump carries the replica modulation, and a BOC(1,1) or TMBOC dump
-       takes σ = (2 - 6Δ) / 3, held at 1/8 from 13/48 chip on (Loop
-       arithmetic, Gains). TRK and RECFG reject 3 × *d*\ :sub:`1` at or
+       takes σ = (2 - 6Δ) / 3, which follows the admitted spacings down to
+       the lobe edge (Loop arithmetic, Gains). TRK and RECFG reject 3 × *d*\ :sub:`1` at or
        above the samples per chip for a BOC descriptor with
        ``BAD_SPACING``. The factor does not fit TMBOC, whose BOC(6,1) chips
        change the slope with the spacing, and the TMBOC code-loop bandwidth
        is not specified.
-     - TEST_R42
+     - ``test-loops-boc-spacing`` measures the BOC(1,1) DLL noise bandwidth
+       at spacings of 0.05 and 0.1 chip, and ``tb-boc_spacing`` checks the
+       rejects and the updates of an accepted BOC channel at the top level.
    * - R4-3
      - The correction table and the bandwidth measurements apply an update
        from the first sample of the next interval, but the NCO takes it from
@@ -285,14 +291,16 @@ fault.
        specification admits (1,023 chips at 2 samples a chip, one period,
        2,046 samples) it gives 2.88 times Bn at 0.5.
      - medium
-     - No change to the arithmetic and no new reject. Both cases need a
+     - No change to the arithmetic and no new reject. The cases need a
        bandwidth (500 Hz and 10 kHz) far beyond the 31.875 Hz that a
        bandwidth field can hold. At that limit the lag raises the noise
        bandwidth by at most 0.27% at every admitted tcoh and Bn·T, with the
        worst lag in every interval. The specification states the lag and
        the bound (Loop arithmetic, The correction table), and the table
        generator checks the bound.
-     - TEST_R43
+     - ``test-loops-update-lag`` and ``test-loops-update-lag-worst`` measure
+       the PLL and DLL noise bandwidth at 31.875 Hz on 2,046 samples and at
+       1 ms with the block lag and with a lag of 1,024 samples.
    * - R4-4
      - The worked example of the code refinement uses a lane rate
        *R*\ :sub:`b` and an input rate *R*\ :sub:`in` that no single ACQ

@@ -2051,6 +2051,13 @@ interval with a mean error of about ρ (*T*\ :sub:`new`\ :sup:`2` -
 bandwidth. At 51 Hz/s (1 g on L1) this is 0.0016 cycle (0.6 degree) for
 1 ms to 20 ms and 0.041 cycle (15 degrees) for 20 ms to 100 ms.
 
+A truncated dump leaves a transient of the same kind. The words of the cut
+interval were set for the middle of a whole one, so after a cut of
+*T*\ :sub:`M` seconds out of *T*\ :sub:`N` the first new interval starts
+with a further mean error of about ρ *T*\ :sub:`M` (*T*\ :sub:`N` -
+*T*\ :sub:`M`) / 2 cycles. At 51 Hz/s a cut 1 ms into a 20 ms interval gives
+0.174 degree, and 1 ms into a 100 ms interval 0.909 degree.
+
 The correction table
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -2167,32 +2174,44 @@ Measured loop behaviour
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The noise bandwidth is measured on the RTL in closed loop. The testbench
-feeds the first dump of a task with a phase (or code) error impulse of
-0.4 cycle (or chip), then closes the loop with an ideal NCO that applies each
-update *L* samples into the next interval, as the block schedule does, and
-takes Bn·T as
-½ Σ (p\ :sub:`k` / 0.4)\ :sup:`2`, where p\ :sub:`k` is the mean NCO phase
-offset in interval *k*. The impulse is large so that the truncation of the
-NCO words stays small against the response. The Bn·T = 0.01 point uses
-10 Hz at T = 1 ms, and the others use T = 20 ms. The noise bandwidth and
-carrier word figures below are from ``make test-loops``, and the variance
+closes the loop with an ideal NCO that applies each update *L* samples into
+the next interval, as the block schedule does. It feeds a phase (or code)
+error impulse of δ into the first dump of one channel and -δ into a second
+channel, takes p\ :sub:`k` as half the difference of their mean NCO phase
+offsets in interval *k*, which cancels the bias of the word truncation, and
+takes Bn·T as ½ Σ (p\ :sub:`k` / δ)\ :sup:`2`, less the floor seen over the
+last quarter of the run. δ is 0.4 cycle (or chip) unless stated. The
+Bn·T = 0.01 point uses 10 Hz at T = 1 ms, and the others use T = 20 ms.
+The figures come from the make targets named in the table, and the variance
 figures from ``make pll-variance``.
 
 The DLL is measured at 0.25 chip per sample with early spacings of 2 and 1
 samples, so early and late are one chip and half a chip apart. Its early and
 late sums follow the straight flanks of the correlation triangle, so the
-discriminator stays linear over the impulse. With the FLL on, the impulse
-reaches the FLL through the change of the prompt phase, and the expected
-figure is that of the same impulse through the filter in real arithmetic with
-the gains of the reference model. The figures this gives cannot be the
-noise bandwidth of a working loop, so the impulse method does not fit the
-FLL path, and the assisted loop's noise bandwidth is not characterized yet.
+discriminator stays linear over the impulse. The BOC(1,1) DLL is measured
+at 40 samples a chip with early spacings of 2 and 4 samples and impulses of
+0.2 and 0.16 chip, which keep the early and late taps on the main lobe.
+
+With the FLL on, the impulse of 0.1 cycle comes on the second update, so
+the FLL sees the error arrive as well as leave, as it sees noise, and the
+expected figure is the same loop in real arithmetic with the block lag. The
+FLL's second-order columns then add to the phase loop's bandwidth. A 10 Hz
+PLL with a 5 Hz FLL has a noise bandwidth of 13.0 Hz at T = 1 ms and
+16.0 Hz at 20 ms in real arithmetic, against 10.0 Hz without the FLL, so
+the assisted loop does not run at the PLL's Bn.
 
 The phase continuity figures are from ``make test-loops-continuity`` and
-``make test-loops-transient``. The run takes a noise-free carrier at 51 Hz/s through tcoh 1, 20 and 100 ms,
-with the PLL at 10 Hz and then 5 Hz at the last change, on interval
-boundaries. Each change is compared with the same run without it, over 1 s
-after the change and 1 s either side of it in the reference run.
+``make test-loops-transient``. The run takes a noise-free carrier at
+51 Hz/s through tcoh 1, 20 and 100 ms, with the PLL at 10 Hz and then 5 Hz
+at the last change, on interval boundaries. Each change is compared with the
+same run without it, over 1 s after the change and 1 s either side of it in
+the reference run. ``make test-loops-truncated-swap`` runs the same carrier
+through a bandwidth RECFG 1 ms into a 20 ms interval (PLL 10 to 5 Hz) and
+into a 100 ms interval (5 to 4 Hz). It compares the largest phase error of
+the dumps within 1 s (2 s at 100 ms) with the run without the RECFG, and the
+new carrier word with the signal's frequency at the middle of the interval
+that the word governs. The truncated dump's own sums are left out, because
+they start ρ\ *T*\ :sup:`2` / 12 off by design.
 
 .. list-table::
    :header-rows: 1
@@ -2200,30 +2219,39 @@ after the change and 1 s either side of it in the reference run.
    * - Measurement
      - Target
      - Measured
-   * - PLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5
+   * - PLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5 (``make test-loops-main``)
      - within 3% of Bn
-     - 0.982, 0.999, 0.999 of Bn
-   * - DLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5
+     - 1.002, 1.003, 1.001 of Bn
+   * - DLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5 (``make test-loops-main``)
      - within 3% of Bn
-     - 0.981, 1.000, 0.999 of Bn
+     - 1.006, 1.004, 1.000 of Bn
    * - Carrier word change over 49 updates of a held 0.1 rad error at 10 Hz, 1 ms
      - 18.1 LSB ± 1.5 (from the example above)
      - 18 LSB
    * - PLL phase-error variance, wiped pilot, T = 20 ms, 10 Hz, 25 and 30 dB-Hz
      - within 15% of (Bn / (C/N0)) · (1 + 1 / (2 · T · C/N0))
      - 6 of 8 points within the target, see below
-   * - DLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5, early and late half a chip apart
+   * - DLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5, early and late half a chip apart (``make test-loops-dll-spacing``)
      - within 3% of Bn
-     - 0.982, 1.000, 0.999 of Bn
-   * - DLL noise bandwidth of BOC(1,1) at Bn·T = 0.01, 0.2, 0.5, early spacing 0.1 chip
+     - 1.007, 1.002, 1.000 of Bn
+   * - BOC(1,1) DLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5, early spacing 0.05 and 0.1 chip (``make test-loops-boc-spacing``)
      - within 3% of Bn
-     - not measured yet
-   * - PLL and DLL noise bandwidth at 31.875 Hz with the block lag, at 2,046 samples and at T = 1 ms
+     - 1.010, 1.000, 0.999 and 1.014, 0.999, 1.001 of Bn
+   * - PLL and DLL noise bandwidth with the block lag at 31.875 Hz on 2,046 samples and at 1 ms, and 10 Hz at 1 ms (``make test-loops-update-lag``)
      - within 3% of Bn
-     - not measured yet
-   * - PLL 10 Hz with FLL 5 Hz, noise bandwidth at T = 1 ms and 20 ms
+     - PLL 0.995, 1.002, 1.001, DLL 1.027, 1.004, 1.006 of Bn
+   * - The same with *L* = 1,024 in every interval (``make test-loops-update-lag-worst``)
+     - within 3% of Bn
+     - PLL 0.997, 1.003, 1.001, DLL 1.028, 1.004, 1.006 of Bn
+   * - PLL 10 Hz with FLL 5 Hz, noise bandwidth at T = 1 ms and 20 ms (``make test-loops-main``)
      - within 3% of the same loop in real arithmetic
-     - 8,994 Hz and 41.82 Hz, against 8,983 Hz and 41.82 Hz (10.0 Hz without the FLL)
+     - 13.21 Hz and 16.02 Hz, against 12.99 Hz and 16.04 Hz
+   * - Carrier word after a RECFG cut 1 ms into 20 ms and 100 ms intervals, at 51 Hz/s (``make test-loops-truncated-swap``)
+     - within the run without the RECFG, 0.0081 Hz and 0.0210 Hz
+     - 0.0024 Hz and 0.0047 Hz (0.974 Hz and 5.04 Hz with the mean-rate advance)
+   * - Largest carrier phase error after the same cuts
+     - within the run without the RECFG plus 1.05 times the cut transient
+     - 0.240 deg against 0.287 deg, and 1.461 deg against 2.415 deg
    * - Largest carrier phase error after tcoh 1 to 20 ms and 20 to 100 ms with PLL 10 to 5 Hz, at 51 Hz/s
      - within that of the run without the change
      - 0.63 deg against 1.64 deg, and 14.78 deg against 0.08 deg, a known issue
