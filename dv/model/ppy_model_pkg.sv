@@ -804,7 +804,7 @@ package ppy_model_pkg;
         se = -15;
       end else begin
         spacing = 43691 - 2 * longint'(settings.d1) * longint'(code_rate >> 16);
-        if (spacing < 8192) spacing = 8192;
+        if (spacing < 256) spacing = 256;
         if (spacing > 65535) spacing = 65535;
         sm = spacing;
         se = -16;

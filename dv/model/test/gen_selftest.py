@@ -228,7 +228,7 @@ class Loops:
         if modulation == 0:
             sigma = (min(65535, max(4096, 65536 - p_spacing)), -15)
         else:
-            sigma = (min(65535, max(8192, 43691 - 2 * p_spacing)), -16)
+            sigma = (min(65535, max(256, 43691 - 2 * p_spacing)), -16)
         epoch = get(dump, 64, 48) % (1 << 24)
         cut = (epoch - self.e_prev) % (1 << 24) if not reseed else 0
         missing = n - cut if (flags >> 1) & 1 and 0 < cut < n else 0

@@ -244,7 +244,7 @@ Gains loop_gains(int pll_bw, int fll_bw, int dll_bw, uint32_t samples, uint32_t 
         const int64_t spacing = std::min<int64_t>(std::max<int64_t>(65536 - p, 4096), 65535);
         sigma = {uint32_t(spacing), -15};
     } else {
-        const int64_t spacing = std::min<int64_t>(std::max<int64_t>(43691 - 2 * p, 8192), 65535);
+        const int64_t spacing = std::min<int64_t>(std::max<int64_t>(43691 - 2 * p, 256), 65535);
         sigma = {uint32_t(spacing), -16};
     }
 
