@@ -253,11 +253,17 @@ fault.
        with the right advance). At tcoh 100 ms and 1 Hz the step is 5 Hz
        and the loop slips.
      - high
-     - None yet. The fix is to advance *F* by
-       R' (2\ *M* + *N*\ :sub:`next` - *N*) / (2\ *N*) with *M* taken from
-       the dump's epoch time and the previous one, one more ratio operation.
-       It is a known issue.
-     - None yet. The continuity runs swap only on interval ends.
+     - *F* advances by *R*' (2\ *M* + *N*\ :sub:`next` - *N*) / (2\ *N*).
+       The state keeps the low 24 bits of the last epoch time, *M* is the
+       difference to the dump's, and the mean-rate advance is reduced by
+       S(*R*', q) with q = (*N* - *M*) / *N* from one more ratio operation
+       (Loop arithmetic, Interval changes). The term is zero for every
+       untruncated dump, so that path is unchanged bit for bit.
+     - ``test-loops-truncated-swap`` cuts 20 ms and 100 ms intervals 1 ms in
+       at 51 Hz/s and checks the new carrier word and the phase error
+       against the run without the cut, with every update checked
+       bit-exactly against the model, as ``test-loops`` does for random
+       dumps.
    * - R4-2
      - The spacing factor σ = 2 - 2Δ fits a BPSK correlation, but BOC(1,1)
        and TMBOC channels are tracked with a BOC replica, whose main lobe
@@ -267,10 +273,16 @@ fault.
        Bn·T = 0.1 and an unstable loop at 0.5. From 14 samples on the BOC
        slope changes sign.
      - high
-     - None yet. The fix is to carry the modulation in the dump, use
-       σ = (2 - 6Δ) / 3 for BOC and reject spacings beyond the BOC linear
-       range. It is a known issue.
-     - None yet. ``test-loops-dll-spacing`` measures BPSK only.
+     - The dump carries the replica modulation, and a BOC(1,1) or TMBOC dump
+       takes σ = (2 - 6Δ) / 3, which follows the admitted spacings down to
+       the lobe edge (Loop arithmetic, Gains). TRK and RECFG reject 3 × *d*\ :sub:`1` at or
+       above the samples per chip for a BOC descriptor with
+       ``BAD_SPACING``. The factor does not fit TMBOC, whose BOC(6,1) chips
+       change the slope with the spacing, and the TMBOC code-loop bandwidth
+       is not specified.
+     - ``test-loops-boc-spacing`` measures the BOC(1,1) DLL noise bandwidth
+       at spacings of 0.05 and 0.1 chip, and ``tb-boc_spacing`` checks the
+       rejects and the updates of an accepted BOC channel at the top level.
    * - R4-3
      - The correction table and the bandwidth measurements apply an update
        from the first sample of the next interval, but the NCO takes it from
@@ -279,9 +291,16 @@ fault.
        specification admits (1,023 chips at 2 samples a chip, one period,
        2,046 samples) it gives 2.88 times Bn at 0.5.
      - medium
-     - None yet. Either design the table for the worst lag of 1,024 / *N*
-       or lower the Bn·T limit for short intervals. It is a known issue.
-     - None yet.
+     - No change to the arithmetic and no new reject. The cases need a
+       bandwidth (500 Hz and 10 kHz) far beyond the 31.875 Hz that a
+       bandwidth field can hold. At that limit the lag raises the noise
+       bandwidth by at most 0.27% at every admitted tcoh and Bn·T, with the
+       worst lag in every interval. The specification states the lag and
+       the bound (Loop arithmetic, The correction table), and the table
+       generator checks the bound.
+     - ``test-loops-update-lag`` and ``test-loops-update-lag-worst`` measure
+       the PLL and DLL noise bandwidth at 31.875 Hz on 2,046 samples and at
+       1 ms with the block lag and with a lag of 1,024 samples.
    * - R4-4
      - The worked example of the code refinement uses a lane rate
        *R*\ :sub:`b` and an input rate *R*\ :sub:`in` that no single ACQ

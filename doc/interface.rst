@@ -562,8 +562,9 @@ Checks: channel below ``NUM_CHANNELS`` (``BAD_CHANNEL``); descriptor
 samples per chip not 0 (``BAD_DESCRIPTOR``); from_acq tag in the result
 table (``TAG_NOT_FOUND``); from_acq descriptor index equal to the ACQ's
 (``BAD_DESCRIPTOR``); code length 1 to 16,383, slot × 2,048 + length at
-most 524,288 and chip below length (``BAD_CODE``); d1 ≤ d2
-(``BAD_SPACING``); tcoh at least 1 and tcoh_samples = tcoh × len × samples
+most 524,288 and chip below length (``BAD_CODE``); d1 ≤ d2, and 3 × d1
+below the samples per chip when the descriptor's modulation is BOC(1,1) or
+TMBOC (``BAD_SPACING``); tcoh at least 1 and tcoh_samples = tcoh × len × samples
 per chip at most 4,092,000 (``BAD_TCOH``); each bandwidth × tcoh_samples at
 most 163,680,000 (``BAD_BANDWIDTH``); code rate, computed exactly
 without wrapping, between 1 and 2\ :sup:`31` - 1 and at most len × 2\ :sup:`22`,
@@ -577,6 +578,7 @@ RECFG (0x05)
 ARG0 bit 8 selects the secondary-epoch condition. The shadow is the active
 settings with d1, d2, tcoh and the three bandwidths replaced. Checks:
 channel (``BAD_CHANNEL``), channel not idle (``BAD_STATE``), d1 ≤ d2
+and the BOC spacing limit of TRK with the channel's descriptor
 (``BAD_SPACING``), tcoh (``BAD_TCOH``, with the channel's length and
 descriptor), bandwidths against the new tcoh (``BAD_BANDWIDTH``), syncing
 with a different tcoh (``SYNC_TCOH``), secondary-epoch condition without a
@@ -1693,6 +1695,8 @@ recorded but not used by the loops.
      - early tap spacing *d*\ :sub:`1` in input samples (u5) in force for the interval
    * - ``carrier_ratio``
      - chips per carrier cycle × 2\ :sup:`32` (u32)
+   * - ``modulation``
+     - replica modulation in force for the interval (u2: 0 BPSK, 1 BOC(1,1), 2 TMBOC), for the spacing factor
    * - ``flags``
      - ``FIRST_OF_TASK``, ``FIRST_OF_GEN``, ``TRUNCATED``, ``WIPED``
    * - ``channel``, ``task_id``, ``generation``, ``epoch_time``
@@ -1722,6 +1726,9 @@ below the NCO word's LSB, so the word is bits 63:32 of the state.
    * - *W*\ :sub:`prev`
      - u32
      - the carrier word last written (or seeded)
+   * - *E*\ :sub:`prev`
+     - u24
+     - bits 23:0 of the ``epoch_time`` of the last update, where the interval now closing opened
    * - *H*\ :sub:`I`, *H*\ :sub:`Q`
      - s16 each
      - normalized prompt of the last update, for the FLL
@@ -1752,8 +1759,9 @@ Dumps are processed in arrival order. For each dump:
    *W*\ :sub:`prev` = ``carrier_freq`` and *H*\ :sub:`valid` = 0. The update
    then proceeds on the reseeded state.
 4. The discriminators, gains and filter below are computed, the state is
-   written back with *task* = ``task_id``, *valid* = 1 and
-   *H*\ :sub:`valid` = 1, and the NCO update and (with
+   written back with *task* = ``task_id``, *valid* = 1,
+   *H*\ :sub:`valid` = 1 and *E*\ :sub:`prev` = ``epoch_time`` mod
+   2\ :sup:`24`, and the NCO update and (with
    ``CTRL.UPDATE_RECORDS``) an UPDATE record are produced.
 
 Vector normalization
@@ -1886,8 +1894,11 @@ closer together the discriminator slope is lower by the factor
 1 / (2 - 2Δ), where Δ = *d*\ :sub:`1` × ``code_rate`` / 2\ :sup:`32` is the
 early spacing in chips. The DLL gains carry the inverse factor (see Gains),
 so the code loop of a BPSK signal runs at its commanded bandwidth at
-every spacing. The BOC(1,1) and TMBOC replicas have the steeper slope
-3 / (2 - 6Δ), which the factor does not cover.
+every spacing. A BOC(1,1) replica has the main lobe 1 - 3\|τ\| and the
+steeper slope 3 / (2 - 6Δ), and the gains of a BOC channel carry that
+inverse instead. The lobe reaches zero at Δ = 1/3 chip, where the
+discriminator has no linear range left, which is why TRK and RECFG reject
+3 × *d*\ :sub:`1` at or above the samples per chip for a BOC descriptor.
 
 Gains
 ~~~~~
@@ -1936,16 +1947,30 @@ A gain multiplies a discriminator *d* (s16) in state units as::
   T(d, (m, e)) = (d · m) << k       (k = e + 48 >= 0, modulo 2^64)
   T(d, (m, e)) = (d · m) >>> -k     (k < 0)
 
-Spacing factor. The DLL gains are multiplied by σ, about 2 - 2Δ, which
-cancels the slope of the discriminator::
+Spacing factor. The DLL gains are multiplied by σ, which cancels the slope
+of the discriminator. It is about 2 - 2Δ for BPSK and (2 - 6Δ) / 3 for
+BOC(1,1) and TMBOC, taken from the dump's ``modulation``. With
+*p* = *d*\ :sub:`1` · (``code_rate`` >> 16), where *d*\ :sub:`1` is
+``early_spacing``::
 
-  σ = (clamp(65536 - d1 · (code_rate >> 16), 4096, 65535), -15)
+  σ = (clamp(65536 - p, 4096, 65535), -15)        BPSK
+  σ = (clamp(43691 - 2p, 256, 65535), -16)        BOC(1,1) and TMBOC
 
-where *d*\ :sub:`1` is ``early_spacing``. Taps one chip apart (Δ = 0.5) give
-σ ≈ 1, and the clamp holds σ at 1/8 for a spacing of 15/16 chip or more,
-where the discriminator has no linear range left. For example, on a
-1.023 Mcps code at 40.92 Msps (``code_rate`` = 107,374,182) with
-*d*\ :sub:`1` = 4 samples, Δ = 0.1 chip and σ = (58984, -15) ≈ 1.8.
+For BPSK, taps one chip apart (Δ = 0.5) give σ ≈ 1, and the clamp holds σ
+at 1/8 for a spacing of 15/16 chip or more, where the discriminator has no
+linear range left. The BOC factor is not held at 1/8, because TRK and
+RECFG admit BOC spacings up to just below Δ = 1/3 chip, where σ must fall
+as low as 2 / (3 × samples per chip). The lowest admitted case is
+*d*\ :sub:`1` = 20 at 61 samples a chip, with σ ≈ 0.011 (a mantissa of
+731), so the clamp at 1/256 is only reached beyond the admitted spacings. For
+example, on a 1.023 Mcps code at 40.92 Msps (``code_rate`` = 107,374,182,
+*p* = 6,552) with *d*\ :sub:`1` = 4 samples, Δ = 0.1 chip and σ = (58984, -15) ≈ 1.8 for BPSK and (30587, -16) ≈ 0.467
+for BOC(1,1).
+
+For TMBOC the factor fits the BOC(1,1) chips only. The four BOC(6,1) chips
+in 33 add a slope whose size and sign depend on where the taps fall within
+a BOC(6,1) half-period, so the code loop of a TMBOC channel does not run at
+its commanded bandwidth in general, and its bandwidth is not specified.
 
 Interval changes
 ~~~~~~~~~~~~~~~~
@@ -1989,10 +2014,31 @@ first interval of a channel opens writes no dump, so no update spans it.
 A truncated dump closes an interval early at a swap, and its sums cover
 only part of an interval. The loops run its update with all three
 discriminators 0, so it only ends the proportional correction of the
-previous update, advances *F* by the mean rate, rescales *R* to the new
-interval and writes the words. Without this update the previous words would stay in
-force over the whole new interval, and their proportional correction would
-be applied *N*\ :sub:`next` / *N* times over.
+previous update, advances *F* to the middle of the new interval, rescales
+*R* to the new interval and writes the words. Without this update the
+previous words would stay in force over the whole new interval, and their
+proportional correction would be applied *N*\ :sub:`next` / *N* times over.
+
+The truncated interval is *M* samples long, with *M* < *N*, so the middle of
+the new interval lies only *M* + (*N*\ :sub:`next` - *N*) / 2 samples past
+the middle of the old one, and *F* must advance by
+*R*' (2\ *M* + *N*\ :sub:`next` - *N*) / (2\ *N*) rather than by the mean
+rate. The loops take *M* from the dump's epoch time and the stored one, and
+subtract from the mean-rate advance the part of the rate that the missing
+*N* - *M* samples would have added::
+
+  M = (epoch_time - E_prev) mod 2^24
+  D = N - M     when TRUNCATED is set, the state was not reseeded and 0 < M < N
+  D = 0         otherwise
+  q = norm(rat(m_d, m_c)) ⊗ (32768, e_d - e_c - 30)      (D > 0)
+
+with (*m*\ :sub:`d`, *e*\ :sub:`d`) = norm(*D*) and (*m*\ :sub:`c`,
+*e*\ :sub:`c`) = norm(*N*), so q ≈ (*N* - *M*) / *N*. When *D* = 0 the term
+S(*R*', q) below is 0, so an untruncated update is exactly as before. For
+example, a bandwidth RECFG 1 ms into a 20 ms interval (*N* = 818,400,
+*M* = 40,920, *N*\ :sub:`next` = *N*) advances *F* by *R*' / 20 rather than
+by *R*'. On L1 at 51 Hz/s the mean-rate advance would leave *F* 0.97 Hz
+high for the whole next interval.
 
 For example, at the SYNC follow-on from T = 1 ms to 20 ms the last 1 ms
 dump has *N* = 40,920 and *N*\ :sub:`next` = 818,400, which gives
@@ -2010,6 +2056,13 @@ interval with a mean error of about ρ (*T*\ :sub:`new`\ :sup:`2` -
 *T*\ :sub:`old`\ :sup:`2`) / 12 cycles, which the loop then removes at its own
 bandwidth. At 51 Hz/s (1 g on L1) this is 0.0016 cycle (0.6 degree) for
 1 ms to 20 ms and 0.041 cycle (15 degrees) for 20 ms to 100 ms.
+
+A truncated dump leaves a transient of the same kind. The words of the cut
+interval were set for the middle of a whole one, so after a cut of
+*T*\ :sub:`M` seconds out of *T*\ :sub:`N` the first new interval starts
+with a further mean error of about ρ *T*\ :sub:`M` (*T*\ :sub:`N` -
+*T*\ :sub:`M`) / 2 cycles. At 51 Hz/s a cut 1 ms into a 20 ms interval gives
+0.174 degree, and 1 ms into a 100 ms interval 0.909 degree.
 
 The correction table
 ~~~~~~~~~~~~~~~~~~~~
@@ -2037,6 +2090,20 @@ response as the second-order phase loop and shares its columns.
 Without the correction the third-order loop of this model has 1.75 times the
 commanded noise bandwidth at Bn·T = 0.2 and is unstable at 0.5.
 
+The NCO takes an update from the first sample of the channel's next block
+(see NCO updates), *L* = 1,024 - (``epoch_time`` mod 1,024) samples after
+the interval opens, so the old words stay in force for the first *L*
+samples. The table leaves this lag out. The lag is a delay of at most
+25 µs, and what it does to the loop grows with Bn · *L* / 40.92 MHz, which
+is at most 0.0008 because a bandwidth field cannot exceed 31.875 Hz. With
+*L* = 1,024 in every interval, at every Bn·T up to 0.5 and the largest
+bandwidth (an interval down to the shortest the specification admits,
+1,023 chips at 2 samples a chip), the lag raises the noise bandwidth of the
+model above by at most 0.27%, so no command is rejected for it. The
+generator computes this bound and fails if it exceeds 0.5%. A large lag
+only matters at a short interval with a wide loop, for example 2.88 times
+Bn at Bn·T = 0.5 with 2,046 samples, but that needs Bn = 10 kHz.
+
 Each entry is round(*c* · 2\ :sup:`14`) of the coefficient *c*, a u16. The
 coefficient at index *j* is interpolated linearly between rows
 *i* = *j* >> 4 and *i* + 1 with *f* = *j* mod 16. For a column with entries
@@ -2061,15 +2128,18 @@ With the state after any reseed::
 
   R'  = R + T(e_p, g3) + T(e_f, h2)
   R'' = S(R', a)
-  F'  = F + T(e_p, g2) + T(e_f, h1) + ((R' + R'') >>> 1)
+  F'  = F + T(e_p, g2) + T(e_f, h1) + ((R' + R'') >>> 1) - S(R', q)
   Wc  = ((F' + T(e_p, g1)) >>> 32) mod 2^32           new carrier word
   dW  = (Wc - W_prev) mod 2^32, read as s32
   C'  = C + T(e_d, k2) + dW · carrier_ratio            (s32 times u32)
   Wr  = clamp((C' + T(e_d, k1)) >>> 32, 1, 2^31 - 1)  new code rate word
 
-The sum *R*' + *R*'' is taken on 65 bits before the shift. The state becomes
-*R*'', *F*', *C*', *W*\ :sub:`prev` = *W*\ :sub:`c` and *H* = P'. When the
-interval length does not change, *R*'' = *R*' and *F* advances by *R*'.
+The sum *R*' + *R*'' is taken on 65 bits before the shift. S(*R*', q) is
+the term of Interval changes, 0 unless the dump is truncated. The state
+becomes *R*'', *F*', *C*', *W*\ :sub:`prev` = *W*\ :sub:`c`, *H* = P' and
+*E*\ :sub:`prev` = ``epoch_time`` mod 2\ :sup:`24`. When the interval length
+does not change and the dump is not truncated, *R*'' = *R*' and *F*
+advances by *R*'.
 Truncation happens only where the words are formed. Because *C* accumulates the carrier word changes
 times the ratio, the code rate follows the carrier as ``carrier_ratio`` ·
 carrier word, as TRK sets it up.
@@ -2110,31 +2180,44 @@ Measured loop behaviour
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The noise bandwidth is measured on the RTL in closed loop. The testbench
-feeds the first dump of a task with a phase (or code) error impulse of
-0.4 cycle (or chip), then closes the loop with an ideal NCO that applies each
-update from the start of the next interval, and takes Bn·T as
-½ Σ (p\ :sub:`k` / 0.4)\ :sup:`2`, where p\ :sub:`k` is the mean NCO phase
-offset in interval *k*. The impulse is large so that the truncation of the
-NCO words stays small against the response. The Bn·T = 0.01 point uses
-10 Hz at T = 1 ms, and the others use T = 20 ms. The noise bandwidth and
-carrier word figures below are from ``make test-loops``, and the variance
+closes the loop with an ideal NCO that applies each update *L* samples into
+the next interval, as the block schedule does. It feeds a phase (or code)
+error impulse of δ into the first dump of one channel and -δ into a second
+channel, takes p\ :sub:`k` as half the difference of their mean NCO phase
+offsets in interval *k*, which cancels the bias of the word truncation, and
+takes Bn·T as ½ Σ (p\ :sub:`k` / δ)\ :sup:`2`, less the floor seen over the
+last quarter of the run. δ is 0.4 cycle (or chip) unless stated. The
+Bn·T = 0.01 point uses 10 Hz at T = 1 ms, and the others use T = 20 ms.
+The figures come from the make targets named in the table, and the variance
 figures from ``make pll-variance``.
 
 The DLL is measured at 0.25 chip per sample with early spacings of 2 and 1
 samples, so early and late are one chip and half a chip apart. Its early and
 late sums follow the straight flanks of the correlation triangle, so the
-discriminator stays linear over the impulse. With the FLL on, the impulse
-reaches the FLL through the change of the prompt phase, and the expected
-figure is that of the same impulse through the filter in real arithmetic with
-the gains of the reference model. The figures this gives cannot be the
-noise bandwidth of a working loop, so the impulse method does not fit the
-FLL path, and the assisted loop's noise bandwidth is not characterized yet.
+discriminator stays linear over the impulse. The BOC(1,1) DLL is measured
+at 40 samples a chip with early spacings of 2 and 4 samples and impulses of
+0.2 and 0.16 chip, which keep the early and late taps on the main lobe.
+
+With the FLL on, the impulse of 0.1 cycle comes on the second update, so
+the FLL sees the error arrive as well as leave, as it sees noise, and the
+expected figure is the same loop in real arithmetic with the block lag. The
+FLL's second-order columns then add to the phase loop's bandwidth. A 10 Hz
+PLL with a 5 Hz FLL has a noise bandwidth of 13.0 Hz at T = 1 ms and
+16.0 Hz at 20 ms in real arithmetic, against 10.0 Hz without the FLL, so
+the assisted loop does not run at the PLL's Bn.
 
 The phase continuity figures are from ``make test-loops-continuity`` and
-``make test-loops-transient``. The run takes a noise-free carrier at 51 Hz/s through tcoh 1, 20 and 100 ms,
-with the PLL at 10 Hz and then 5 Hz at the last change, on interval
-boundaries. Each change is compared with the same run without it, over 1 s
-after the change and 1 s either side of it in the reference run.
+``make test-loops-transient``. The run takes a noise-free carrier at
+51 Hz/s through tcoh 1, 20 and 100 ms, with the PLL at 10 Hz and then 5 Hz
+at the last change, on interval boundaries. Each change is compared with the
+same run without it, over 1 s after the change and 1 s either side of it in
+the reference run. ``make test-loops-truncated-swap`` runs the same carrier
+through a bandwidth RECFG 1 ms into a 20 ms interval (PLL 10 to 5 Hz) and
+into a 100 ms interval (5 to 4 Hz). It compares the largest phase error of
+the dumps within 1 s (2 s at 100 ms) with the run without the RECFG, and the
+new carrier word with the signal's frequency at the middle of the interval
+that the word governs. The truncated dump's own sums are left out, because
+they start ρ\ *T*\ :sup:`2` / 12 off by design.
 
 .. list-table::
    :header-rows: 1
@@ -2142,24 +2225,39 @@ after the change and 1 s either side of it in the reference run.
    * - Measurement
      - Target
      - Measured
-   * - PLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5
+   * - PLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5 (``make test-loops-main``)
      - within 3% of Bn
-     - 0.982, 0.999, 0.999 of Bn
-   * - DLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5
+     - 1.002, 1.003, 1.001 of Bn
+   * - DLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5 (``make test-loops-main``)
      - within 3% of Bn
-     - 0.981, 1.000, 0.999 of Bn
+     - 1.006, 1.004, 1.000 of Bn
    * - Carrier word change over 49 updates of a held 0.1 rad error at 10 Hz, 1 ms
      - 18.1 LSB ± 1.5 (from the example above)
      - 18 LSB
    * - PLL phase-error variance, wiped pilot, T = 20 ms, 10 Hz, 25 and 30 dB-Hz
      - within 15% of (Bn / (C/N0)) · (1 + 1 / (2 · T · C/N0))
      - 6 of 8 points within the target, see below
-   * - DLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5, early and late half a chip apart
+   * - DLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5, early and late half a chip apart (``make test-loops-dll-spacing``)
      - within 3% of Bn
-     - 0.982, 1.000, 0.999 of Bn
-   * - PLL 10 Hz with FLL 5 Hz, noise bandwidth at T = 1 ms and 20 ms
+     - 1.007, 1.002, 1.000 of Bn
+   * - BOC(1,1) DLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5, early spacing 0.05 and 0.1 chip (``make test-loops-boc-spacing``)
+     - within 3% of Bn
+     - 1.010, 1.000, 0.999 and 1.014, 0.999, 1.001 of Bn
+   * - PLL and DLL noise bandwidth with the block lag at 31.875 Hz on 2,046 samples and at 1 ms, and 10 Hz at 1 ms (``make test-loops-update-lag``)
+     - within 3% of Bn
+     - PLL 0.995, 1.002, 1.001, DLL 1.027, 1.004, 1.006 of Bn
+   * - The same with *L* = 1,024 in every interval (``make test-loops-update-lag-worst``)
+     - within 3% of Bn
+     - PLL 0.997, 1.003, 1.001, DLL 1.028, 1.004, 1.006 of Bn
+   * - PLL 10 Hz with FLL 5 Hz, noise bandwidth at T = 1 ms and 20 ms (``make test-loops-main``)
      - within 3% of the same loop in real arithmetic
-     - 8,994 Hz and 41.82 Hz, against 8,983 Hz and 41.82 Hz (10.0 Hz without the FLL)
+     - 13.21 Hz and 16.02 Hz, against 12.99 Hz and 16.04 Hz
+   * - Carrier word after a RECFG cut 1 ms into 20 ms and 100 ms intervals, at 51 Hz/s (``make test-loops-truncated-swap``)
+     - within the run without the RECFG, 0.0081 Hz and 0.0210 Hz
+     - 0.0024 Hz and 0.0047 Hz (0.974 Hz and 5.04 Hz with the mean-rate advance)
+   * - Largest carrier phase error after the same cuts
+     - within the run without the RECFG plus 1.05 times the cut transient
+     - 0.240 deg against 0.287 deg, and 1.461 deg against 2.415 deg
    * - Largest carrier phase error after tcoh 1 to 20 ms and 20 to 100 ms with PLL 10 to 5 Hz, at 51 Hz/s
      - within that of the run without the change
      - 0.63 deg against 1.64 deg, and 14.78 deg against 0.08 deg, a known issue

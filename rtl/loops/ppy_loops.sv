@@ -72,8 +72,9 @@ module ppy_loops
   end
 
   ppy_ram_1r1w #(
-      .DEPTH(NUM_CHANNELS),
-      .WIDTH(DUMP_W)
+      .DEPTH       (NUM_CHANNELS),
+      .WIDTH       (DUMP_W),
+      .SMALL_MACROS(1'b1)
   ) u_dump_fifo (
       .clk       (core_clk),
       .write_en  (dump_push),
@@ -133,17 +134,25 @@ module ppy_loops
   logic                           fll_enable_q;
   logic                           same_interval_q;
   logic        [            20:0] spacing_product_q;
+  logic                           reseed_q;
+  logic        [     EPOCH_W-1:0] elapsed_q;
+  logic        [     EPOCH_W-1:0] shortfall_q;
+  logic        [       EPOCH_W:0] shortfall;
 
-  ppy_ram_1p #(
-      .DEPTH(NUM_CHANNELS),
-      .WIDTH(STATE_W)
+  // The state sits in macros at every size, because at a few channels its
+  // flops and read multiplexer cost more than the tiles.
+  ppy_ram_1r1w #(
+      .DEPTH       (NUM_CHANNELS),
+      .WIDTH       (STATE_W),
+      .SMALL_MACROS(1'b1)
   ) u_state (
-      .clk  (core_clk),
-      .en   ((control == S_DUMP) || engine_done),
-      .we   (engine_done),
-      .addr (engine_done ? dump_q.channel[SLOT_W-1:0] : fifo_read_data.channel[SLOT_W-1:0]),
-      .wdata(done_state),
-      .rdata(state_read)
+      .clk       (core_clk),
+      .write_en  (engine_done),
+      .write_addr(dump_q.channel[SLOT_W-1:0]),
+      .write_data(done_state),
+      .read_en   (control == S_DUMP),
+      .read_addr (fifo_read_data.channel[SLOT_W-1:0]),
+      .read_data (state_read)
   );
 
   always_comb begin
@@ -163,6 +172,21 @@ module ppy_loops
       same_interval_q <= (dump_q.next_tcoh_samples == dump_q.loop.tcoh_samples) ||
                          (dump_q.next_tcoh_samples == '0);
       spacing_product_q <= 21'(dump_q.early_spacing) * 21'(dump_q.code_rate[31:16]);
+      reseed_q <= reseed;
+      elapsed_q <= dump_q.epoch_time[EPOCH_W-1:0] - state_read.last_epoch;
+    end
+  end
+
+  // Samples that a truncated interval fell short of a whole one, zero for
+  // every other dump
+  assign shortfall = (EPOCH_W + 1)'(dump_q.loop.tcoh_samples) - {1'b0, elapsed_q};
+
+  always_ff @(posedge core_clk) begin
+    if (control == S_START) begin
+      if (dump_q.flags[FLAG_TRUNCATED] && !reseed_q && (elapsed_q != '0) && !shortfall[EPOCH_W] &&
+          (shortfall != '0))
+        shortfall_q <= shortfall[EPOCH_W-1:0];
+      else shortfall_q <= '0;
     end
   end
 
@@ -193,6 +217,8 @@ module ppy_loops
       .start_samples        (dump_q.loop.tcoh_samples),
       .start_next_samples   (dump_q.next_tcoh_samples),
       .start_spacing_product(spacing_product_q),
+      .start_boc            (dump_q.modulation != MOD_BPSK),
+      .start_shortfall      (shortfall_q),
       .start_ratio          (dump_q.carrier_ratio),
       .start_wiped          (dump_q.flags[FLAG_WIPED]),
       .start_truncated      (dump_q.flags[FLAG_TRUNCATED]),
@@ -209,8 +235,9 @@ module ppy_loops
   );
 
   always_comb begin
-    done_state         = engine_state;
-    done_state.task_id = dump_q.task_id;
+    done_state            = engine_state;
+    done_state.task_id    = dump_q.task_id;
+    done_state.last_epoch = dump_q.epoch_time[EPOCH_W-1:0];
   end
 
   // Records
