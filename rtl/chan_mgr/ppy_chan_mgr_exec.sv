@@ -61,13 +61,8 @@ module ppy_chan_mgr_exec
 );
 
   localparam int INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
-  localparam int CHECK_STAGES = 4;
   localparam int CODE_SPACE_CHIPS = PRIMARY_WORDS * WORD_W;
   localparam int CODE_SPACE_W = PRIMARY_ADDR_W + 7;
-  localparam int LEN_SPC_W = CHIP_W + SPC_IN_W;
-  localparam int TCOH_PRODUCT_W = LEN_SPC_W + TCOH_W;
-  localparam int BW_PRODUCT_W = BW_W + TCOH_SAMPLES_W;
-  localparam int MAX_BW_PRODUCT = 163_680_000;
   localparam int SEC_SPACE_W = SEC_SLOT_W + 7 + 1;
   localparam int SEC_SPACE_BITS = SECONDARY_WORDS * WORD_W;
   localparam int MIN_SEC_LEN = 2;
@@ -82,94 +77,90 @@ module ppy_chan_mgr_exec
     EX_LOOKUP
   } exec_state_e;
 
-  exec_state_e                                 exec_state;
-  cmd_t                                        cmd_q;
-  logic           [                 ARG_W-1:0] arg0;
+  exec_state_e                         exec_state;
+  cmd_t                                cmd_q;
+  logic           [         ARG_W-1:0] arg0;
   // Only the TRK, RECFG, SYNC and STOP fields of the argument words are used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [                 ARG_W-1:0] arg1;
+  logic           [         ARG_W-1:0] arg1;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [                 ARG_W-1:0] arg2;
-  logic           [                 ARG_W-1:0] arg5;
-  logic                                        cmd_in_range;
-  logic           [               INDEX_W-1:0] cmd_index;
-  logic                                        channel_command;
-  logic                                        cmd_channel_staged;
-  logic                                        cmd_protected;
-  ack_status_e                                 status_q;
-  block_index_t                                start_block_q;
-  logic           [          NUM_CHANNELS-1:0] latch_residual;
-  logic           [          NUM_CHANNELS-1:0] latch_running;
-  logic                                        commit_fire;
-  logic                                        start_reachable;
-  logic                                        trk_retry;
-  logic                                        recfg_write;
-  logic                                        stop_write;
-  logic                                        start_enter;
-  ack_status_e                                 recfg_status;
-  ack_status_e                                 trk_precheck_status;
-  ack_status_e                                 sync_status;
-  logic                                        sync_write;
-  logic                                        sync_busy;
-  logic                                        cmd_from_acq;
-  logic           [                CHIP_W-1:0] cmd_len;
-  logic           [           CODE_SLOT_W-1:0] cmd_code_slot;
-  logic           [                CHIP_W-1:0] cmd_ref_chip;
-  logic           [           CODE_FRAC_W-1:0] cmd_ref_frac;
-  logic           [                FREQ_W-1:0] cmd_doppler;
-  logic           [                 ARG_W-1:0] cmd_ref_time;
-  logic           [            SEC_SLOT_W-1:0] cmd_sec_slot;
-  logic           [             SEC_LEN_W-1:0] cmd_sec_len;
-  logic           [                       2:0] cmd_sec_k;
-  logic           [           SEC_SPACE_W-1:0] cmd_sec_end;
-  logic                                        sec_code_bad;
-  logic           [             SPACING_W-1:0] cmd_early_spacing;
-  logic           [             SPACING_W-1:0] cmd_very_early_spacing;
-  logic           [                TCOH_W-1:0] cmd_tcoh;
-  logic           [                  BW_W-1:0] cmd_pll_bw;
-  logic           [                  BW_W-1:0] cmd_fll_bw;
-  logic           [                  BW_W-1:0] cmd_dll_bw;
-  logic           [          CODE_SPACE_W-1:0] cmd_code_end;
-  logic                                        code_bad;
-  logic                                        spacing_bad;
-  loop_cfg_t                                   cmd_loop;
-  chan_settings_t                              cmd_settings;
+  logic           [         ARG_W-1:0] arg2;
+  logic           [         ARG_W-1:0] arg5;
+  logic                                cmd_in_range;
+  logic           [       INDEX_W-1:0] cmd_index;
+  logic                                channel_command;
+  logic                                cmd_channel_staged;
+  logic                                cmd_protected;
+  ack_status_e                         status_q;
+  block_index_t                        start_block_q;
+  logic           [  NUM_CHANNELS-1:0] latch_residual;
+  logic           [  NUM_CHANNELS-1:0] latch_running;
+  logic                                commit_fire;
+  logic                                start_reachable;
+  logic                                trk_retry;
+  logic                                recfg_write;
+  logic                                stop_write;
+  logic                                start_enter;
+  ack_status_e                         recfg_status;
+  ack_status_e                         trk_precheck_status;
+  ack_status_e                         sync_status;
+  logic                                sync_write;
+  logic                                sync_busy;
+  logic                                cmd_from_acq;
+  logic           [        CHIP_W-1:0] cmd_len;
+  logic           [   CODE_SLOT_W-1:0] cmd_code_slot;
+  logic           [        CHIP_W-1:0] cmd_ref_chip;
+  logic           [   CODE_FRAC_W-1:0] cmd_ref_frac;
+  logic           [        FREQ_W-1:0] cmd_doppler;
+  logic           [         ARG_W-1:0] cmd_ref_time;
+  logic           [    SEC_SLOT_W-1:0] cmd_sec_slot;
+  logic           [     SEC_LEN_W-1:0] cmd_sec_len;
+  logic           [               2:0] cmd_sec_k;
+  logic           [   SEC_SPACE_W-1:0] cmd_sec_end;
+  logic                                sec_code_bad;
+  logic           [     SPACING_W-1:0] cmd_early_spacing;
+  logic           [     SPACING_W-1:0] cmd_very_early_spacing;
+  logic           [        TCOH_W-1:0] cmd_tcoh;
+  logic           [          BW_W-1:0] cmd_pll_bw;
+  logic           [          BW_W-1:0] cmd_fll_bw;
+  logic           [          BW_W-1:0] cmd_dll_bw;
+  logic           [  CODE_SPACE_W-1:0] cmd_code_end;
+  logic                                code_bad;
+  logic                                spacing_bad;
+  loop_cfg_t                           cmd_loop;
+  chan_settings_t                      cmd_settings;
 
   // Handoff from the search's result table
-  logic                                        handoff_found_q;
+  logic                                handoff_found_q;
   // The reference time is used modulo 2^32
   /* verilator lint_off UNUSEDSIGNAL */
-  acq_handoff_t                                handoff_q;
+  acq_handoff_t                        handoff_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Loop settings check pipeline
-  logic           [$clog2(CHECK_STAGES+1)-1:0] check_count;
-  logic           [                CHIP_W-1:0] check_len;
-  logic           [              SPC_IN_W-1:0] check_spc;
-  logic           [             LEN_SPC_W-1:0] check_len_spc;
-  logic           [        TCOH_PRODUCT_W-1:0] check_tcoh_samples;
-  logic           [          BW_PRODUCT_W-1:0] check_pll_product;
-  logic           [          BW_PRODUCT_W-1:0] check_fll_product;
-  logic           [          BW_PRODUCT_W-1:0] check_dll_product;
-  logic                                        tcoh_bad;
-  logic                                        bandwidth_bad;
-  logic           [        TCOH_SAMPLES_W-1:0] tcoh_samples;
+  // Loop settings check
+  logic                                check_start;
+  logic                                check_valid;
+  logic           [        CHIP_W-1:0] check_len;
+  logic           [      SPC_IN_W-1:0] check_spc;
+  logic                                tcoh_bad;
+  logic                                bandwidth_bad;
+  logic           [TCOH_SAMPLES_W-1:0] tcoh_samples;
 
   // TRK arithmetic
-  logic                                        trk_start;
-  logic                                        trk_done;
-  logic                                        trk_rate_bad;
-  logic                                        trk_ref_time_bad;
-  logic           [                FREQ_W-1:0] trk_carrier_freq;
-  logic           [                FREQ_W-1:0] trk_code_rate;
-  logic           [                CHIP_W-1:0] trk_chip;
-  logic           [           CODE_FRAC_W-1:0] trk_frac;
-  logic           [              MASK33_W-1:0] trk_mask_index;
+  logic                                trk_start;
+  logic                                trk_done;
+  logic                                trk_rate_bad;
+  logic                                trk_ref_time_bad;
+  logic           [        FREQ_W-1:0] trk_carrier_freq;
+  logic           [        FREQ_W-1:0] trk_code_rate;
+  logic           [        CHIP_W-1:0] trk_chip;
+  logic           [   CODE_FRAC_W-1:0] trk_frac;
+  logic           [      MASK33_W-1:0] trk_mask_index;
 
   // Start stage
-  logic                                        stage_valid;
-  logic                                        land_ready;
-  logic           [               INDEX_W-1:0] stage_index;
+  logic                                stage_valid;
+  logic                                land_ready;
+  logic           [       INDEX_W-1:0] stage_index;
 
   // Command fields
   assign arg0 = cmd_q.args[0];
@@ -274,19 +265,22 @@ module ppy_chan_mgr_exec
     else sync_status = ACK_OK;
   end
 
-  // Loop settings check
-  always_ff @(posedge core_clk) begin
-    check_len_spc <= LEN_SPC_W'(check_len) * LEN_SPC_W'(check_spc);
-    check_tcoh_samples <= TCOH_PRODUCT_W'(check_len_spc) * TCOH_PRODUCT_W'(cmd_tcoh);
-    tcoh_bad <= (cmd_tcoh == '0) || (check_tcoh_samples > TCOH_PRODUCT_W'(MAX_TCOH_SAMPLES));
-    tcoh_samples <= check_tcoh_samples[TCOH_SAMPLES_W-1:0];
-    check_pll_product <= BW_PRODUCT_W'(cmd_pll_bw) * BW_PRODUCT_W'(check_tcoh_samples[TCOH_SAMPLES_W-1:0]);
-    check_fll_product <= BW_PRODUCT_W'(cmd_fll_bw) * BW_PRODUCT_W'(check_tcoh_samples[TCOH_SAMPLES_W-1:0]);
-    check_dll_product <= BW_PRODUCT_W'(cmd_dll_bw) * BW_PRODUCT_W'(check_tcoh_samples[TCOH_SAMPLES_W-1:0]);
-    bandwidth_bad <= (check_pll_product > BW_PRODUCT_W'(MAX_BW_PRODUCT))
-        || (check_fll_product > BW_PRODUCT_W'(MAX_BW_PRODUCT))
-        || (check_dll_product > BW_PRODUCT_W'(MAX_BW_PRODUCT));
-  end
+  // Loop settings check, started in the first EX_CHECK clock of a command
+  ppy_chan_mgr_check u_check (
+      .core_clk     (core_clk),
+      .core_rst_n   (core_rst_n),
+      .start        (check_start),
+      .len          (check_len),
+      .spc          (check_spc),
+      .tcoh         (cmd_tcoh),
+      .pll_bw       (cmd_pll_bw),
+      .fll_bw       (cmd_fll_bw),
+      .dll_bw       (cmd_dll_bw),
+      .valid        (check_valid),
+      .tcoh_bad     (tcoh_bad),
+      .bandwidth_bad(bandwidth_bad),
+      .tcoh_samples (tcoh_samples)
+  );
 
   // Latch arming, a start still in the stage counts from its start block on
   always_comb begin
@@ -331,7 +325,7 @@ module ppy_chan_mgr_exec
   assign start_enter = commit_fire && (cmd_q.opcode == OP_TRK) && (status_q == ACK_OK);
   assign sync_write = commit_fire && (cmd_q.opcode == OP_SYNC) && cmd_in_range
       && (status_q == ACK_OK) && (sync_status == ACK_OK);
-  assign trk_start = (exec_state == EX_CHECK) && (check_count == '0)
+  assign trk_start = (exec_state == EX_CHECK) && check_valid && !check_start
       && (cmd_q.opcode == OP_TRK) && (trk_precheck_status == ACK_OK);
 
   assign cmd_write = '{
@@ -367,16 +361,16 @@ module ppy_chan_mgr_exec
     if (!core_rst_n) begin
       exec_state <= EX_IDLE;
       status_q <= ACK_OK;
-      check_count <= '0;
+      check_start <= 1'b0;
       latch_residual <= '0;
     end else begin
+      check_start <= 1'b0;
       case (exec_state)
         EX_IDLE: begin
           if (host_mgr_cmd_valid && mgr_host_cmd_ready) exec_state <= EX_DECODE;
         end
 
         EX_DECODE: begin
-          check_count <= ($clog2(CHECK_STAGES + 1))'(CHECK_STAGES);
           status_q <= ACK_OK;
           case (cmd_q.opcode)
             OP_TRK: begin
@@ -384,7 +378,8 @@ module ppy_chan_mgr_exec
                 status_q   <= ACK_BAD_CHANNEL;
                 exec_state <= EX_COMMIT;
               end else if (!stage_valid) begin
-                exec_state <= cmd_from_acq ? EX_LOOKUP : EX_CHECK;
+                exec_state  <= cmd_from_acq ? EX_LOOKUP : EX_CHECK;
+                check_start <= !cmd_from_acq;
               end
             end
             OP_RECFG, OP_SYNC: begin
@@ -392,7 +387,8 @@ module ppy_chan_mgr_exec
                 status_q   <= ACK_BAD_CHANNEL;
                 exec_state <= EX_COMMIT;
               end else if (!cmd_channel_staged) begin
-                exec_state <= EX_CHECK;
+                exec_state  <= EX_CHECK;
+                check_start <= 1'b1;
               end
             end
             OP_STOP: begin
@@ -416,18 +412,21 @@ module ppy_chan_mgr_exec
         end
 
         EX_CHECK: begin
-          if (check_count != '0) begin
-            check_count <= check_count - 1'b1;
-          end else if (cmd_q.opcode == OP_TRK) begin
-            status_q   <= trk_precheck_status;
-            exec_state <= (trk_precheck_status == ACK_OK) ? EX_TRK : EX_COMMIT;
-          end else begin
-            exec_state <= EX_COMMIT;
+          if (check_valid && !check_start) begin
+            if (cmd_q.opcode == OP_TRK) begin
+              status_q   <= trk_precheck_status;
+              exec_state <= (trk_precheck_status == ACK_OK) ? EX_TRK : EX_COMMIT;
+            end else begin
+              exec_state <= EX_COMMIT;
+            end
           end
         end
 
         EX_LOOKUP: begin
-          if (search_mgr_lookup_valid) exec_state <= EX_CHECK;
+          if (search_mgr_lookup_valid) begin
+            exec_state  <= EX_CHECK;
+            check_start <= 1'b1;
+          end
         end
 
         EX_TRK: begin
@@ -439,9 +438,9 @@ module ppy_chan_mgr_exec
         end
 
         EX_COMMIT: begin
+          // The retry keeps the check results, as the fields are unchanged
           if (trk_retry) begin
-            check_count <= '0;
-            exec_state  <= EX_CHECK;
+            exec_state <= EX_CHECK;
           end else if (commit_fire) begin
             exec_state <= EX_IDLE;
           end

@@ -217,7 +217,9 @@ module ppy_host
       .irq                       (irq)
   );
 
-  ppy_host_cmd_queue u_cmd_queue (
+  ppy_host_cmd_queue #(
+      .ENTRY_MACROS(1'b1)
+  ) u_cmd_queue (
       .core_clk             (core_clk),
       .core_rst_n           (core_rst_n),
       .regs_queue_push      (regs_queue_push),

@@ -1,7 +1,14 @@
 // Command queue between CMD_PUSH and the dispatcher
+//
+// The entries sit in a two-port RAM. At 3,456 bits it is below the size at
+// which the wrapper picks macros on its own, so the host sets ENTRY_MACROS
+// to save the flops and the read multiplexer. Built on its own, as in the
+// formal harness, the queue keeps the entries in flops.
 module ppy_host_cmd_queue
   import ppy_pkg::*;
-(
+#(
+    parameter bit ENTRY_MACROS = 1'b0
+) (
     input logic core_clk,
     input logic core_rst_n,
 
@@ -56,8 +63,9 @@ module ppy_host_cmd_queue
   end
 
   ppy_ram_1r1w #(
-      .DEPTH(CMD_QUEUE_DEPTH),
-      .WIDTH(ENTRY_W)
+      .DEPTH       (CMD_QUEUE_DEPTH),
+      .WIDTH       (ENTRY_W),
+      .SMALL_MACROS(ENTRY_MACROS)
   ) u_entries (
       .clk       (core_clk),
       .write_en  (regs_queue_push),
