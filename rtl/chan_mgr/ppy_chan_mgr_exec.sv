@@ -127,6 +127,9 @@ module ppy_chan_mgr_exec
   logic           [  CODE_SPACE_W-1:0] cmd_code_end;
   logic                                code_bad;
   logic                                spacing_bad;
+  logic           [     SPACING_W+1:0] early_spacing_x3;
+  logic                                trk_spacing_bad;
+  logic                                recfg_spacing_bad;
   loop_cfg_t                           cmd_loop;
   chan_settings_t                      cmd_settings;
 
@@ -196,6 +199,15 @@ module ppy_chan_mgr_exec
       || (cmd_ref_chip >= cmd_len);
   assign spacing_bad = cmd_early_spacing > cmd_very_early_spacing;
 
+  // A BOC lobe ends at a third of a chip, so 3 x d1 must stay below the
+  // samples per chip of a BOC(1,1) or TMBOC descriptor.
+  assign early_spacing_x3 = {cmd_early_spacing, 1'b0} + (SPACING_W + 2)'(cmd_early_spacing);
+  assign trk_spacing_bad = spacing_bad
+      || ((cmd_q.desc.modulation inside {MOD_BOC11, MOD_TMBOC})
+          && (early_spacing_x3 >= (SPACING_W + 2)'(cmd_q.desc.samples_per_chip)));
+  assign recfg_spacing_bad = spacing_bad
+      || (cmd_view.boc && (early_spacing_x3 >= (SPACING_W + 2)'(cmd_view.samples_per_chip)));
+
   assign cmd_sec_end = SEC_SPACE_W'({cmd_sec_slot, 7'b0}) + SEC_SPACE_W'(cmd_sec_len);
   assign sec_code_bad = (cmd_sec_len < SEC_LEN_W'(MIN_SEC_LEN))
       || (cmd_sec_len > SEC_LEN_W'(MAX_SEC_LEN))
@@ -229,7 +241,7 @@ module ppy_chan_mgr_exec
     else if (cmd_from_acq && (handoff_q.desc_index != arg0[10:8]))
       trk_precheck_status = ACK_BAD_DESCRIPTOR;
     else if (code_bad) trk_precheck_status = ACK_BAD_CODE;
-    else if (spacing_bad) trk_precheck_status = ACK_BAD_SPACING;
+    else if (trk_spacing_bad) trk_precheck_status = ACK_BAD_SPACING;
     else if (tcoh_bad) trk_precheck_status = ACK_BAD_TCOH;
     else if (bandwidth_bad) trk_precheck_status = ACK_BAD_BANDWIDTH;
     else trk_precheck_status = ACK_OK;
@@ -238,7 +250,7 @@ module ppy_chan_mgr_exec
   // RECFG checks, taken when the channel is free
   always_comb begin
     if (cmd_view.state == CHAN_IDLE) recfg_status = ACK_BAD_STATE;
-    else if (spacing_bad) recfg_status = ACK_BAD_SPACING;
+    else if (recfg_spacing_bad) recfg_status = ACK_BAD_SPACING;
     else if (tcoh_bad) recfg_status = ACK_BAD_TCOH;
     else if (bandwidth_bad) recfg_status = ACK_BAD_BANDWIDTH;
     else if ((cmd_view.state == CHAN_SYNCING) && (cmd_tcoh != cmd_view.tcoh_periods))

@@ -76,6 +76,7 @@ package ppy_chan_mgr_pkg;
     logic [TCOH_W-1:0]   tcoh_periods;
     logic                sec_wipe;
     logic [SPC_IN_W-1:0] samples_per_chip;
+    logic                boc;
     logic                shadow_pending;
     generation_t         generation;
     task_t               task_id;

@@ -85,6 +85,7 @@ module ppy_chan_mgr_store
 
   // Copies of the settings fields that commands check
   logic           [        SPC_IN_W-1:0] spc_q                 [NUM_CHANNELS];
+  logic           [    NUM_CHANNELS-1:0] boc_q;
   logic           [          CHIP_W-1:0] code_len_q            [NUM_CHANNELS];
   logic           [          TCOH_W-1:0] tcoh_q                [NUM_CHANNELS];
   logic           [       SPACING_W-1:0] early_spacing_q       [NUM_CHANNELS];
@@ -171,6 +172,7 @@ module ppy_chan_mgr_store
           tcoh_periods: tcoh_q[cmd_index],
           sec_wipe: sec_active_q[cmd_index].wipe,
           samples_per_chip: spc_q[cmd_index],
+          boc: boc_q[cmd_index],
           shadow_pending: shadow_pending_q[cmd_index],
           generation: generation_q[cmd_index],
           task_id: task_q[cmd_index]
@@ -513,6 +515,7 @@ module ppy_chan_mgr_store
 
       if (land_enable && stage.channel == CHAN_W'(c)) begin
         spc_q[c] <= stage.samples_per_chip;
+        boc_q[c] <= stage.settings.code.modulation inside {MOD_BOC11, MOD_TMBOC};
         code_len_q[c] <= stage.settings.code.code_len;
         tcoh_q[c] <= stage.settings.loop.tcoh_periods;
         early_spacing_q[c] <= stage.settings.early_spacing;
