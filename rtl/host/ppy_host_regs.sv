@@ -308,12 +308,17 @@ module ppy_host_regs
   // Command arguments and push
   logic [NUM_ARGS-1:0][ARG_W-1:0] cmd_args_q;
 
+  // Byte enables per word, so no multiplexer reads the old word back
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       cmd_args_q <= '0;
-    end else if (writes(REG_CMD_ARG)) begin
-      cmd_args_q[arg_index(aw_addr_q[7:2])] <=
-          merge(cmd_args_q[arg_index(aw_addr_q[7:2])], w_data_q, write_mask);
+    end else begin
+      for (int a = 0; a < NUM_ARGS; a++) begin
+        for (int b = 0; b < 4; b++) begin
+          if (writes(REG_CMD_ARG) && arg_index(aw_addr_q[7:2]) == 3'(a) && w_strb_q[b])
+            cmd_args_q[a][8*b+:8] <= w_data_q[8*b+:8];
+        end
+      end
     end
   end
 
@@ -516,28 +521,27 @@ module ppy_host_regs
     if (!core_rst_n) begin
       descriptors_q <= '0;
     end else begin
-      if (writes(REG_DESC_CFG)) begin
-        if (w_strb_q[0]) descriptors_q[write_desc].samples_per_chip <= w_data_q[5:0];
-        if (w_strb_q[1]) begin
-          descriptors_q[write_desc].modulation <= modulation_e'(w_data_q[9:8]);
-          descriptors_q[write_desc].pilot <= w_data_q[12];
+      for (int d = 0; d < NUM_DESCRIPTORS; d++) begin
+        if (write_desc == DESC_W'(d)) begin
+          if (writes(REG_DESC_CFG)) begin
+            if (w_strb_q[0]) descriptors_q[d].samples_per_chip <= w_data_q[5:0];
+            if (w_strb_q[1]) begin
+              descriptors_q[d].modulation <= modulation_e'(w_data_q[9:8]);
+              descriptors_q[d].pilot <= w_data_q[12];
+            end
+          end
+          for (int b = 0; b < 4; b++) begin
+            if (w_strb_q[b]) begin
+              if (writes(REG_DESC_CHIP_RATE))
+                descriptors_q[d].chip_rate_word[8*b+:8] <= w_data_q[8*b+:8];
+              if (writes(REG_DESC_IF)) descriptors_q[d].if_word[8*b+:8] <= w_data_q[8*b+:8];
+              if (writes(REG_DESC_RATIO))
+                descriptors_q[d].carrier_ratio[8*b+:8] <= w_data_q[8*b+:8];
+              if (writes(REG_DESC_SUBCARRIER))
+                descriptors_q[d].subcarrier_word[8*b+:8] <= w_data_q[8*b+:8];
+            end
+          end
         end
-      end
-      if (writes(REG_DESC_CHIP_RATE)) begin
-        descriptors_q[write_desc].chip_rate_word <=
-            merge(descriptors_q[write_desc].chip_rate_word, w_data_q, write_mask);
-      end
-      if (writes(REG_DESC_IF)) begin
-        descriptors_q[write_desc].if_word <=
-            merge(descriptors_q[write_desc].if_word, w_data_q, write_mask);
-      end
-      if (writes(REG_DESC_RATIO)) begin
-        descriptors_q[write_desc].carrier_ratio <=
-            merge(descriptors_q[write_desc].carrier_ratio, w_data_q, write_mask);
-      end
-      if (writes(REG_DESC_SUBCARRIER)) begin
-        descriptors_q[write_desc].subcarrier_word <=
-            merge(descriptors_q[write_desc].subcarrier_word, w_data_q, write_mask);
       end
     end
   end
