@@ -351,6 +351,12 @@ module tb_chan_mgr
     return longint'(tcoh) * len * spc;
   endfunction
 
+  // A BOC(1,1) or TMBOC descriptor needs 3 x d1 below its samples per chip
+  function automatic bit boc_spacing_bad(input modulation_e modulation, input int spc,
+                                         input int early_spacing);
+    return (modulation inside {MOD_BOC11, MOD_TMBOC}) && (3 * early_spacing >= spc);
+  endfunction
+
   function automatic bit tcoh_bad(input int tcoh, input int len, input int spc);
     return (tcoh == 0) || (tcoh_samples(tcoh, len, spc) > MAX_TCOH_SAMPLES);
   endfunction
@@ -445,6 +451,8 @@ module tb_chan_mgr
           status = ACK_BAD_DESCRIPTOR;
         else if (len == 0 || slot * 2048 + len > 524288 || chip_ref >= len) status = ACK_BAD_CODE;
         else if (cmd.args[1][20:16] > cmd.args[1][28:24]) status = ACK_BAD_SPACING;
+        else if (boc_spacing_bad(cmd.desc.modulation, spc, int'(cmd.args[1][20:16])))
+          status = ACK_BAD_SPACING;
         else if (tcoh_bad(int'(cmd.args[5][7:0]), len, spc)) status = ACK_BAD_TCOH;
         else if (bandwidth_bad(cmd.args[5], len, spc)) status = ACK_BAD_BANDWIDTH;
         else begin
@@ -540,6 +548,8 @@ module tb_chan_mgr
         if (!in_range) status = ACK_BAD_CHANNEL;
         else if (!running) status = ACK_BAD_STATE;
         else if (cmd.args[1][20:16] > cmd.args[1][28:24]) status = ACK_BAD_SPACING;
+        else if (boc_spacing_bad(base.code.modulation, spc, int'(cmd.args[1][20:16])))
+          status = ACK_BAD_SPACING;
         else if (tcoh_bad(int'(cmd.args[5][7:0]), len, spc)) status = ACK_BAD_TCOH;
         else if (bandwidth_bad(cmd.args[5], len, spc)) status = ACK_BAD_BANDWIDTH;
         else if (model[c].phase != P_NONE && cmd.args[5][7:0] != base.loop.tcoh_periods)
@@ -1336,9 +1346,12 @@ module tb_chan_mgr
       if ($urandom_range(0, 2999) == 0) begin
         ack_stalls++;
         host_mgr_ack_ready = 1'b0;
+        // The host takes records from every source within a few clocks even
+        // with the ring full, so the SWAP record ready keeps toggling here.
         repeat (3 * NUM_CHANNELS * 40) begin
           @(negedge core_clk);
           if (!core_rst_n) return;
+          host_mgr_record_ready = $urandom_range(0, 99) < 70;
         end
       end
     end
@@ -1486,6 +1499,21 @@ module tb_chan_mgr
       cmd.opcode = ($urandom_range(0, 1) == 0) ? OP_ACQ : OP_ABORT;
     end else begin
       cmd.opcode = opcode_e'(8'($urandom_range(8, 255)));
+    end
+
+    // A BOC descriptor mostly gets an early spacing inside its lobe
+    if ($urandom_range(0, 9) != 0) begin
+      modulation_e modulation = cmd.desc.modulation;
+      int spc = int'(cmd.desc.samples_per_chip);
+      if (cmd.opcode == OP_RECFG && c < NUM_CHANNELS) begin
+        modulation = (starts[c].size() != 0) ? starts[c][$].settings.code.modulation
+            : model[c].active.code.modulation;
+        spc = (starts[c].size() != 0) ? starts[c][$].spc : model[c].spc;
+      end
+      if ((cmd.opcode inside {OP_TRK, OP_RECFG}) && boc_spacing_bad(
+              modulation, spc, int'(cmd.args[1][20:16])
+          ))
+        cmd.args[1][20:16] = 5'((spc > 0) ? (spc - 1) / 3 : 0);
     end
     return cmd;
   endfunction
