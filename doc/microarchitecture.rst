@@ -722,7 +722,7 @@ Channel manager
 The channel manager (``ppy_chan_mgr``) executes TRK, SYNC, RECFG, STOP and
 LATCH, keeps the settings, generation, task number and NCO words of all
 channels, and is the only writer of the slot struct that the correlator
-reads. It is split into seven modules:
+reads. It is split into eight modules:
 
 .. list-table::
    :header-rows: 1
@@ -733,6 +733,8 @@ reads. It is split into seven modules:
      - block tracking, slot protection masks and the connections between the parts
    * - ``ppy_chan_mgr_exec``
      - command executor, checks, result table lookup, TRK start stage and LATCH arming
+   * - ``ppy_chan_mgr_check``
+     - serial tcoh and bandwidth products of the checks
    * - ``ppy_chan_mgr_trk``
      - serial TRK arithmetic
    * - ``ppy_chan_mgr_store``
@@ -752,8 +754,9 @@ Control state is kept in flops in ``ppy_chan_mgr_store``: the channel state
 pending, condition and restart flags, the 4-bit shadow version, the bank
 select, the TRK init and latch flags with their blocks, and the secondary
 code settings (slot, length, wipe, polarity) for the active and the shadow
-side. Flop copies of the fields that commands check (samples per chip, len,
-tcoh and the spacings) let the executor check a command without a RAM read.
+side. Flop copies of the fields that commands check (samples per chip,
+whether the modulation is BOC, len, tcoh and the spacings) let the executor
+check a command without a RAM read.
 
 The wide settings live in three ``ppy_ram_1r1w``:
 
@@ -800,10 +803,17 @@ Commands run one at a time through ``EX_IDLE``, ``EX_DECODE``,
 ``EX_LOOKUP``, ``EX_CHECK``, ``EX_TRK``, ``EX_COMMIT`` and ``EX_LATCH``. The
 manager is ready for a command only in ``EX_IDLE``, and every command ends
 in exactly one acknowledgment. The checks need len × samples per chip ×
-tcoh and each bandwidth × tcoh_samples, and a 4-stage check pipeline
-(``CHECK_STAGES``) forms them, one product deep a stage, before
-``EX_CHECK`` reads the result. The checks of each command are made in the
-order of the specification, as one priority chain per opcode.
+tcoh and each bandwidth × tcoh_samples. Parallel multipliers for these are
+large for a check that runs once a command, so ``ppy_chan_mgr_check`` forms
+them on one shift-add adder, most significant multiplier bit first: 6 clocks for the samples per
+chip, 8 for tcoh and 8 for each bandwidth. It starts in the first
+``EX_CHECK`` clock, and ``EX_CHECK`` waits the 39 clocks for its result. A
+command then takes about 45 clocks, so 48 RECFGs still fit in a small part
+of one block. A TRK that goes back to ``EX_CHECK`` for a new start block
+keeps the results, because its fields have not changed. The checks of each
+command are made in the order of the specification, as one priority chain
+per opcode. The BOC spacing limit (3 × d1 below the samples per chip) needs
+only 3 × d1, which is d1 shifted plus d1.
 
 TRK arithmetic runs in ``ppy_chan_mgr_trk``, all serial: a shift-add
 multiplier forms Doppler × ratio and then rate × Δ with one 34-bit add a
@@ -1481,14 +1491,22 @@ by events and cleared by writing 1, and an event in the clock of the clear
 wins. ``ACQ_DONE`` comes from the search in the clock it presents its
 REC_ACQ record, and ``SYNC_DONE`` is formed in ``ppy_host`` in the clock
 after the arbiter takes a SYNC record. ``STATUS.SNAPSHOT_VALID`` is the
-search's snapshot valid flag.
+search's snapshot valid flag. Writes with byte strobes land on byte
+enables of the flops, so no multiplexer reads the old word of an argument or
+descriptor register back to merge it.
 
 Command path
 ~~~~~~~~~~~~
 
 A push copies the opcode and the six argument words into a 16-entry queue
-(``ppy_host_cmd_queue``, a ``ppy_ram_1r1w`` of 16 × 216 bits, which stays in
-flops) and assigns the command ID. The dispatcher (``ppy_host_dispatch``)
+(``ppy_host_cmd_queue``, a ``ppy_ram_1r1w`` of 16 × 216 bits) and assigns
+the command ID. The queue is below the wrapper's macro limit, but in flops
+its storage and read multiplexer were the largest part of the host, so
+``ppy_host`` sets the queue's ``ENTRY_MACROS`` parameter and the entries go
+on macros (see RAMs and macro mapping). ``make synth-unit UNIT=ppy_host
+UNIT_CHANNELS=8 UNIT_LANES=64`` maps the host to 43,434 cells with the
+queue in flops and to 24,418 with it on macros. The queue built on its own, as its formal
+harness builds it, keeps the entries in flops. The dispatcher (``ppy_host_dispatch``)
 takes one command at a time through ``DISPATCH_FETCH`` and then
 ``DISPATCH_SEND_MGR``, ``DISPATCH_SEND_SEARCH`` or ``DISPATCH_SEND_ACK``.
 It makes only the checks that belong to the host and answers failed
@@ -2040,9 +2058,9 @@ come from the RTL structs, and tiling is rows × columns.
    * - host command queue
      - 1R1W
      - 16 × 216
-     - flops
+     - 1 × 5 ``fakeregfile_32x46``
      - 16 × 216
-     - flops
+     - 1 × 5 ``fakeregfile_32x46``
    * - host record FIFO banks (eight)
      - 1R1W
      - 128 × 64
@@ -2052,10 +2070,10 @@ come from the RTL structs, and tiling is rows × columns.
 
 The host record FIFO banks are built twice as deep as the FIFO needs. At 64
 words a bank would be exactly 4,096 bits, which is not above the limit, and
-the eight banks (32 kbit) would be flops. The four channel manager RAMs set
-the wrapper's ``SMALL_MACROS`` parameter, which maps a RAM to macros
-whatever its size, because each is read one entry a slot and its flops and
-read multiplexer cost more cells than the tiles. The snapshot is split into four
+the eight banks (32 kbit) would be flops. The four channel manager RAMs and
+the host command queue set the wrapper's ``SMALL_MACROS`` parameter, which
+maps a RAM to macros whatever its size, because each is read one entry at a
+time and its flops and read multiplexer cost more cells than the tiles. The snapshot is split into four
 banks so that no address or enable net of the RAM reaches more than 16
 macros. At the layout size the correlator context and the loops dump FIFO
 take more macros than at the product size, because 8-word RAMs of that
