@@ -143,12 +143,21 @@ Before the commit a command passes the host's queue and dispatcher, which
 makes the checks that need no channel state (``BAD_OPCODE``,
 ``BAD_CHANNEL``, ``BAD_DESCRIPTOR``) and acknowledges a command that fails
 them itself. The delay from the CMD_PUSH write response to the commit
-depends on the commands ahead in the queue, on the manager's check stages
-(four clocks, and the TRK arithmetic for a TRK) and on the held window, so
-it is bounded only by them. The ACK record carries the sample time of the
-next sample to enter the core in the clock the host takes the
-acknowledgment into its record register. That is at least two clocks after
-the commit clock, and later when other acknowledgments are waiting.
+depends on the commands ahead in the queue, on the manager's checks (39
+clocks for TRK, RECFG and SYNC, and the TRK arithmetic for a TRK) and on the
+held window, so it is bounded only by them.
+
+The ACK record carries the sample time read in the clock in which the host
+takes the acknowledgment into its record register. If the ingress takes a
+sample from its FIFO in that clock, this is the time of that sample, and
+otherwise it is the time of the next sample the ingress takes. That clock
+is at least 2 and at most 23 clocks after the commit clock while no
+OVERFLOW record waits to be written. The 23 clocks arise when the manager's
+previous acknowledgment was taken in the clock before the commit, an
+acknowledgment of the search and one of the dispatcher are served first,
+and each of the three records waits behind the five other record sources.
+After a drop the OVERFLOW record is written ahead of every source, and it
+can hold the acknowledgment back beyond 23 clocks.
 
 Tracking channels
 -----------------
