@@ -287,5 +287,11 @@ fault.
        *R*\ :sub:`b` and an input rate *R*\ :sub:`in` that no single ACQ
        can produce together, so a directed test cannot be built from it.
      - low
-     - None yet. The example shows the arithmetic only.
-     - None.
+     - The example now follows one ACQ: a 1,023-chip code at *s* = 1 and
+       ``NL`` = 64 with a descriptor of 40 samples a chip, chip rate word
+       0x0666_6666 and carrier ratio 0x002A_8E4C, and bin 6 of a search
+       from 0xFFFC_CC00 in steps of 0x0000_CD00. *R*\ :sub:`b`, Φ\ :sub:`r`,
+       Φ\ :sub:`c`, *R*\ :sub:`in` and the handoff phase are all derived from it.
+     - The example's figures were recomputed with the bin words, code
+       refinement and handoff functions of the reference model of
+       ``test-search``. No directed test runs this ACQ.

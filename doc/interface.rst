@@ -1222,14 +1222,21 @@ eighth of a lane of error. The refined lane phase is
 with ρ × *R*\ :sub:`b` a signed product on the 32-bit-fraction phase scale
 and >>> an arithmetic shift.
 
-For example, at *s* = 1 and ``NL`` = 64 (*E* = 4), peak 0 wins at *q* = 2, so
-the cells are lanes 9, 10 and 11 of the refinement pass. With *l* = 50,
-*c* = 9,050 and *r* = 1,050, *m* = 50, *x* = 1,000 and *y* = 9,000. 256 × *x* =
-256,000 is above 1 × 9,000 and 14 × 9,000 = 126,000 but not above
-53 × 9,000 = 477,000, so *n* = 2 and, since *r* > *l*, ρ = +2. With
-Φ\ :sub:`r` at chip 500, fraction 0x8000_0000, and *R*\ :sub:`b` =
-0x1_0000_0100, (2 × *R*\ :sub:`b`) >>> 3 = 0x4000_0040 and Φ\ :sub:`c` is chip
-500, fraction 0xC000_0040.
+For example, take a GPS L1 C/A search with ``NL`` = 64: an ACQ at *s* = 1
+and fold 1 of a 1,023-chip code, whose descriptor gives 40 input samples a
+chip (40.92 MHz), chip rate word 0x0666_6666 and carrier ratio 0x002A_8E4C
+(1 / 1,540), so *D* = 40 and *E* = 4. Its first Doppler word is 0xFFFC_CC00
+and its step 0x0000_CD00 (about -2,000 Hz and 500 Hz), over 9 bins. Bin 6 has
+dop\ :sub:`b` = 0x0001_9A00 (about 1,000 Hz), a code Doppler of
+(dop\ :sub:`b` × ratio) >>> 32 = 68 and *R*\ :sub:`b` = 2\ :sup:`32` +
+40 × 68 = 0x1_0000_0AA0. A peak of that bin at folded phase 500 has the lane
+phase Φ\ :sub:`r` = Φ = 0x8000_0000 + 500 × *R*\ :sub:`b`, which is chip 500,
+fraction 0x8014_C080. Say it wins at *q* = 2 (*o* = 1), so the cells are
+lanes 9, 10 and 11 of the refinement pass, with *l* = 50, *c* = 9,050 and
+*r* = 1,050. Then *m* = 50, *x* = 1,000 and *y* = 9,000. 256 × *x* = 256,000
+is above 1 × 9,000 and 14 × 9,000 = 126,000 but not above 53 × 9,000 =
+477,000, so *n* = 2 and, since *r* > *l*, ρ = +2. (2 × *R*\ :sub:`b`) >>> 3
+= 0x4000_02A8, and Φ\ :sub:`c` is chip 500, fraction 0xC014_C328.
 
 The post-passes run on the lane array of the main passes. Each chain of
 lanes is a run of whole lane segments whose top lane takes its own replica
@@ -1382,9 +1389,10 @@ code refinement the handoff phase would be within 1 / (2\ *s*) chip of the
 signal. With it, a BPSK signal at *s* = 1 or 2 is handed off within a quarter
 chip at any sub-sample code offset, apart from noise and the residual Doppler
 error. At *s* = 4 the lane alone leaves at most an eighth of a chip. For the
-example above with *D* = 40 and *R*\ :sub:`in` = 0x0800_0000 at the refined
-dop, (*R*\ :sub:`in` × 39) >> 1 = 0x9C00_0000, so the handoff phase is chip
-500, fraction 0x2400_0040. A lookup of a missing tag or an invalid peak returns
+example above, the refined Doppler word is 0x0001_9A00 + (0x0000_CD00 >>> 3)
+= 0x0001_B3A0, its code Doppler is 72, so *R*\ :sub:`in` = 0x0666_66AE and
+(*R*\ :sub:`in` × 39) >> 1 = 0x7CCC_D241. The handoff phase is then chip 500,
+fraction 0x4347_F0E7. A lookup of a missing tag or an invalid peak returns
 not found.
 
 Secondary sync

@@ -1088,7 +1088,7 @@ Modules and state
      - the carrier word of each lane segment
    * - ``ppy_search_command``
      - ACQ and ABORT intake, two-stage field check
-     - ACQ queue of 4 (``QUEUE_DEPTH``) and acknowledgment FIFO of 8 (``ACK_FIFO_DEPTH``), in flops
+     - ACQ queue of 4 (``QUEUE_DEPTH``) and acknowledgment FIFO of 8 (``ACK_FIFO_DEPTH``), both in RAMs
    * - ``ppy_search_sequencer``
      - capture, bin setup, pass bookkeeping, replay stage, preloads, drain, sort, record issue
      - the running job, the setup of the next bin, sample, interval, pass and cycle counters
@@ -1112,7 +1112,7 @@ Modules and state
      - bin words, lane phases and winners of each peak
    * - ``ppy_search_results``
      - REC_ACQ record, result table and lookup
-     - the four table entries, in flops
+     - tags and peak valid bits of the four table entries in flops, and the lookup answers in a RAM of five slots
    * - ``ppy_search_multiplier``
      - serial multiplier, one instance in ``ppy_search`` shared by the bin setup and the post-passes
      - its partial product
@@ -1134,14 +1134,20 @@ one FIFO. When several are ready in one clock, the check result goes in
 first, then the queue drain of an ABORT, and the sequencer's acknowledgment
 of the running ACQ waits until it gets in. An ACQ is taken from the queue as
 soon as the sequencer is idle, so the queue holds the four ACQs behind the
-running one.
+running one. The queue is a RAM that is read every clock at the address of
+the next head, so the head is ready in the clock the sequencer takes it. An
+ACQ written in the clock before is not yet in that read, and then comes from
+the check register, which is never reloaded in the clock of a queue write.
 
 Every output of the search comes from a register, so a path that crosses
-into another unit starts at a flop. The command ready is registered and is
+into another unit starts at a flop. The one exception is the lookup answer,
+which comes from the handoff store's RAM output through a select on the
+found flag. The command ready is registered and is
 formed from the next values of the check stages, the ABORT drain and the
 acknowledgment count. The head of the acknowledgment FIFO moves into an
 output register, so an acknowledgment leaves one clock after it enters the
-FIFO. The sequencer registers the capture start and abort for the ingress,
+FIFO. The FIFO is a RAM read at the next head like the queue, and an entry
+written in the clock before comes from a register copy of it. The sequencer registers the capture start and abort for the ingress,
 which sees each one clock after the state decides it. An abort needs
 ``S_CAPTURE``, which comes after the start, so the ingress always has the
 start first.
@@ -1214,7 +1220,7 @@ between passes.
      - Work
    * - read
      - ``ppy_search_snapshot``
-     - RAM read at sample / 16 in one of four banks
+     - RAM read at sample / 16 in one half of one of four banks
    * - replay
      - ``ppy_search_sequencer``, ``ppy_search_snapshot``
      - 4-bit code of the sample picked and turned into I and Q levels, markers aligned
@@ -1242,7 +1248,7 @@ replica register shifts one stage a clock from the top lane down.
 scale and saturate to 16 bits (and read the lane's old sum), square both
 components (one 16 × 16 product each), add and drop 7 bits, then the
 saturating add and write back. Each pass in flight owns one of two banks,
-each a ``ppy_ram_1r1w`` of ``NUM_LANES`` × 32. The peak scanner
+each a ``ppy_ram_1r1w`` of ``NUM_LANES`` × 32 in macros at every size. The peak scanner
 (``ppy_search_peaks``) reads the finished bank of one pass while the power
 unit fills the other, forms the cell values (both halves added in sideband
 mode), finds local maxima and updates the list of four peaks in two clocks.
@@ -1409,18 +1415,27 @@ pick the wrong side. ``make tb-acq_handoff_sweep1`` and
 ``make tb-acq_handoff_sweep2`` reached 0.242 chip and 0.073 chip.
 
 Last, the unit works out the handoff phase and Doppler of
-each peak, and ``ppy_search_results`` stores them in the table entry when
-the record is issued. A post-pass never reaches the peak scanner, so it adds
+each peak, and ``ppy_search_results`` writes them into the free slot of its
+handoff store, which becomes the new table entry's slot when the record is
+issued. A post-pass never reaches the peak scanner, so it adds
 nothing to the noise sum, the cell count or the peak list.
 
 Result table and lookups
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The four table entries are flops: tag, S0, code slot, len, descriptor,
-the valid bits of the peaks and the handoff values of each peak. A record
-without the truncated flag replaces the oldest entry. A lookup from the
+The four table entries are flops: valid bit, tag, the valid bits of the
+peaks and the slot that holds the entry's answers. The handoff store is a
+``ppy_ram_1r1w`` of five slots of four peaks, each word a whole lookup answer
+(S0, code slot, len, descriptor, chip, fraction and Doppler word). The
+entries own four slots, and the post-passes write the answers of the
+running search into the fifth as they finish each peak's handoff.
+A record without the truncated flag replaces the oldest entry, and the new
+entry takes the free slot while the oldest entry's slot becomes free. A
+truncated search leaves its values in the free slot, where the next search
+overwrites them, so no handoff value is ever copied. A lookup from the
 channel manager compares the tag against all four entries, newest first,
-and answers in the next clock. The manager only looks up while it holds a
+and reads the store at the found entry's slot in the same clock, so it
+answers in the next clock. The manager only looks up while it holds a
 TRK, so a lookup can meet a table write in the same clock, and then sees
 the table as it was before that write.
 
@@ -1872,7 +1887,8 @@ Channel manager and search
      - the answer one clock later, with ``acq_handoff_t`` (reference time, code slot and length, descriptor, chip, fraction, Doppler word)
 
 Flow control is fixed. A lookup is always answered, and found is low for a
-missing tag or an invalid peak. The manager makes one lookup at a time, in
+missing tag or an invalid peak. The answer holds only in the clock of
+``search_mgr_lookup_valid``. The manager makes one lookup at a time, in
 ``EX_DECODE`` of a TRK with from_acq.
 
 Records to the host
@@ -2025,18 +2041,36 @@ come from the RTL structs, and tiling is rows × columns.
      - flops
      - 8 × 48
      - flops
-   * - search snapshot banks (four)
+   * - search snapshot bank halves (eight)
      - 1P
-     - 4,096 × 64
-     - 16 × 1 ``fakeram_256x64`` each
-     - 4,096 × 64
-     - 16 × 1 ``fakeram_256x64`` each
+     - 4,096 × 32
+     - 2 × 1 ``fakeram7_2048x39`` each
+     - 4,096 × 32
+     - 2 × 1 ``fakeram7_2048x39`` each
    * - search power banks (two)
      - 1R1W
      - 512 × 32
      - 4 × 1 ``fakeregfile_128x64`` each
      - 64 × 32
-     - flops
+     - 1 ``fakeregfile_64x64`` each
+   * - search ACQ queue
+     - 1R1W
+     - 4 × 418
+     - 1 × 10 ``fakeregfile_32x46``
+     - 4 × 418
+     - 1 × 10 ``fakeregfile_32x46``
+   * - search acknowledgment FIFO
+     - 1R1W
+     - 8 × 48
+     - 1 ``fakeregfile_64x64``
+     - 8 × 48
+     - 1 ``fakeregfile_64x64``
+   * - search handoff store
+     - 1R1W
+     - 20 × 151
+     - 1 × 4 ``fakeregfile_32x46``
+     - 20 × 151
+     - 1 × 4 ``fakeregfile_32x46``
    * - host command queue
      - 1R1W
      - 16 × 216
@@ -2055,9 +2089,13 @@ words a bank would be exactly 4,096 bits, which is not above the limit, and
 the eight banks (32 kbit) would be flops. The four channel manager RAMs set
 the wrapper's ``SMALL_MACROS`` parameter, which maps a RAM to macros
 whatever its size, because each is read one entry a slot and its flops and
-read multiplexer cost more cells than the tiles. The snapshot is split into four
-banks so that no address or enable net of the RAM reaches more than 16
-macros. At the layout size the correlator context and the loops dump FIFO
+read multiplexer cost more cells than the tiles. The search ACQ queue, acknowledgment
+FIFO, power banks and handoff store set it for the same reason. The snapshot is split into four
+banks so that no address net of the RAM reaches more than four macros. Each
+bank keeps the low and high eight samples of a word in two halves of 32 bits,
+which take the deep ``fakeram7_2048x39`` and leave a read multiplexer of 16
+macros of 32 bits instead of 64 macros of 64 bits. A replay read enables only
+the half that holds its sample. At the layout size the correlator context and the loops dump FIFO
 take more macros than at the product size, because 8-word RAMs of that
 width fit the 32-word macro poorly. The search result table, the sync job
 table and the channel manager control state are flops at both sizes.

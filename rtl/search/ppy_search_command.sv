@@ -58,18 +58,33 @@ module ppy_search_command
   ack_status_e status2;
   logic [SHIFT_W-1:0] power_shift2;
 
-  ack_t ack_fifo_q[ACK_FIFO_DEPTH];
+  // The fields an acknowledgment of the search can set
+  typedef struct packed {
+    logic [15:0]         detail;
+    ack_status_e         status;
+    opcode_e             opcode;
+    logic [CMD_ID_W-1:0] cmd_id;
+  } ack_entry_t;
+
+  ack_entry_t ack_entry_q;
+  ack_entry_t ack_read_data;
+  ack_entry_t ack_head;
+  logic ack_fresh_q;
+  logic [$clog2(ACK_FIFO_DEPTH)-1:0] ack_read_next;
   logic [$clog2(ACK_FIFO_DEPTH)-1:0] ack_read_q;
   logic [$clog2(ACK_FIFO_DEPTH)-1:0] ack_write_q;
   logic [ACK_COUNT_W-1:0] ack_count_q;
   logic ack_push;
-  ack_t ack_in;
+  ack_entry_t ack_in;
   logic ack_pop;
   logic check_ack;
   logic drain_ack;
   logic sequencer_ack_taken;
 
-  acq_job_t queue_q[QUEUE_DEPTH];
+  logic [$clog2(QUEUE_DEPTH)-1:0] queue_read_next;
+  logic head_fresh_q;
+  acq_job_t queue_head;
+  acq_job_t queue_read_data;
   logic [$clog2(QUEUE_DEPTH)-1:0] queue_read_q;
   logic [$clog2(QUEUE_DEPTH)-1:0] queue_write_q;
   logic [QUEUE_COUNT_W-1:0] queue_count_q;
@@ -236,20 +251,29 @@ module ppy_search_command
     ack_in   = '0;
     if (check_ack) begin
       ack_push = 1'b1;
-      ack_in = make_ack(
-        check_q.fields.cmd_id,
-        check_q.is_abort ? OP_ABORT : OP_ACQ,
-        status2,
-        check_q.is_abort ? 16'h0 : check_q.fields.tag
-      );
+      ack_in = '{
+          cmd_id: check_q.fields.cmd_id,
+          opcode: check_q.is_abort ? OP_ABORT : OP_ACQ,
+          status: status2,
+          detail: check_q.is_abort ? 16'h0 : check_q.fields.tag
+      };
       if (check_q.status == ACK_BAD_OPCODE) ack_in.opcode = OP_NOP;
     end else if (drain_ack) begin
       ack_push = 1'b1;
-      ack_in = make_ack(queue_q[queue_read_q].fields.cmd_id, OP_ACQ, ACK_ABORTED,
-                        queue_q[queue_read_q].fields.tag);
+      ack_in = '{
+          cmd_id: queue_head.fields.cmd_id,
+          opcode: OP_ACQ,
+          status: ACK_ABORTED,
+          detail: queue_head.fields.tag
+      };
     end else if (sequencer_ack_taken) begin
       ack_push = 1'b1;
-      ack_in   = make_ack(job_cmd_id, OP_ACQ, sequencer_ack_status, job_tag);
+      ack_in = '{
+          cmd_id: job_cmd_id,
+          opcode: OP_ACQ,
+          status: sequencer_ack_status,
+          detail: job_tag
+      };
     end
   end
 
@@ -273,18 +297,44 @@ module ppy_search_command
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (ack_pop) search_host_ack <= ack_fifo_q[ack_read_q];
+  // The FIFO is a RAM read every clock at the next head, like the queue. A
+  // head written in the clock before comes from a copy of that entry.
+  assign ack_read_next = ack_read_q + ($clog2(ACK_FIFO_DEPTH))'(ack_pop);
+
+  ppy_ram_1r1w #(
+      .DEPTH       (ACK_FIFO_DEPTH),
+      .WIDTH       ($bits(ack_entry_t)),
+      .SMALL_MACROS(1'b1)
+  ) u_acks (
+      .clk       (clk),
+      .write_en  (ack_push),
+      .write_addr(ack_write_q),
+      .write_data(ack_in),
+      .read_en   (1'b1),
+      .read_addr (ack_read_next),
+      .read_data (ack_read_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ack_fresh_q <= 1'b0;
+    else ack_fresh_q <= ack_push && ack_write_q == ack_read_next;
   end
 
   always_ff @(posedge clk) begin
-    if (ack_push) ack_fifo_q[ack_write_q] <= ack_in;
+    ack_entry_q <= ack_in;
+  end
+
+  assign ack_head = ack_fresh_q ? ack_entry_q : ack_read_data;
+
+  always_ff @(posedge clk) begin
+    if (ack_pop) search_host_ack <= make_ack(ack_head.cmd_id, ack_head.opcode, ack_head.status,
+                                             ack_head.detail);
   end
 
   // Queue
   assign job_start = sequencer_idle && queue_count_q != '0 && !abort_drain_q;
   assign queue_pop = (drain_ack && !check2_valid_q) || job_start;
-  assign job_head = queue_q[queue_read_q];
+  assign job_head = queue_head;
   assign queue_count = queue_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -301,8 +351,32 @@ module ppy_search_command
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (queue_push) queue_q[queue_write_q] <= job_in;
+  // The queue is a RAM that is read every clock at the next head, so the
+  // head is there in the clock it is needed. A head written in the clock
+  // before comes from the check register instead, because the RAM then still
+  // returns the old word. The check register is never reloaded in a push
+  // clock, so it still holds that job.
+  assign queue_read_next = queue_read_q + ($clog2(QUEUE_DEPTH))'(queue_pop);
+
+  ppy_ram_1r1w #(
+      .DEPTH       (QUEUE_DEPTH),
+      .WIDTH       ($bits(acq_job_t)),
+      .SMALL_MACROS(1'b1)
+  ) u_queue (
+      .clk       (clk),
+      .write_en  (queue_push),
+      .write_addr(queue_write_q),
+      .write_data(job_in),
+      .read_en   (1'b1),
+      .read_addr (queue_read_next),
+      .read_data (queue_read_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) head_fresh_q <= 1'b0;
+    else head_fresh_q <= queue_push && queue_write_q == queue_read_next;
   end
+
+  assign queue_head = head_fresh_q ? job_in : queue_read_data;
 
 endmodule

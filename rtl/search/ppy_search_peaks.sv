@@ -49,12 +49,9 @@ module ppy_search_peaks
 );
 
   typedef struct packed {
-    logic                       valid;
-    logic                       first;
-    logic                       last;
-    logic [PHASE_SAMPLES_W-1:0] phase;
-    logic [CHIP_W-1:0]          chip;
-    logic [CODE_FRAC_W-1:0]     frac;
+    logic valid;
+    logic first;
+    logic last;
   } cell_tag_t;
 
   typedef struct packed {
@@ -120,7 +117,9 @@ module ppy_search_peaks
   assign scan_busy   = scanning_q || tag1_q.valid || tag2_q.valid || held_q || decide_valid_q;
   assign issue_cell  = scanning_q && (!sideband || second_half_q);
 
-  // Replica phase of the next cell, with the fraction kept one cell ahead
+  // Folded and replica phase of the next cell to arrive, with the fraction
+  // kept one cell ahead. They step as each cell value arrives rather than as
+  // it is read, so they need not travel with the read.
   assign next_ahead  = {2'b0, ahead_frac_q} + (CODE_FRAC_W + 2)'(rate_q);
   assign start_ahead = {2'b0, first_frac} + (CODE_FRAC_W + 2)'(scan_rate);
 
@@ -158,7 +157,7 @@ module ppy_search_peaks
         ahead_frac_q <= start_ahead[CODE_FRAC_W-1:0];
         ahead_carry_q <= start_ahead[CODE_FRAC_W+:2];
       end
-    end else if (issue_cell) begin
+    end else if (cell_valid) begin
       phase_q <= (phase_q + 1'b1 == folded_phases) ? '0 : phase_q + 1'b1;
       chip_q <= step_chip(chip_q, ahead_carry_q, code_len);
       frac_q <= ahead_frac_q;
@@ -176,10 +175,7 @@ module ppy_search_peaks
   assign issue_tag = '{
           valid: issue_cell,
           first: cell_index_q == '0,
-          last: cell_index_q + 1'b1 == cells_q,
-          phase: phase_q,
-          chip: chip_q,
-          frac: frac_q
+          last: cell_index_q + 1'b1 == cells_q
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -215,9 +211,9 @@ module ppy_search_peaks
   assign arriving = '{
           valid: cell_valid,
           value: cell_value,
-          phase: tag2_q.phase,
-          chip: tag2_q.chip,
-          frac: tag2_q.frac
+          phase: phase_q,
+          chip: chip_q,
+          frac: frac_q
       };
 
   // A cell is a local maximum when it is above its left neighbour and not
@@ -319,9 +315,23 @@ module ppy_search_peaks
     end else if (clear) begin
       for (int slot = 0; slot < NUM_PEAKS; slot++) list_q[slot].valid <= 1'b0;
     end else if (sorting_q) begin
+      // Each slot takes only from its neighbours, so no slot needs a read of
+      // the whole list
       if (sort_swap) begin
-        list_q[sort_pair]      <= list_q[sort_pair+1'b1];
-        list_q[sort_pair+1'b1] <= list_q[sort_pair];
+        case (sort_pair)
+          2'd0: begin
+            list_q[0] <= list_q[1];
+            list_q[1] <= list_q[0];
+          end
+          2'd1: begin
+            list_q[1] <= list_q[2];
+            list_q[2] <= list_q[1];
+          end
+          default: begin
+            list_q[2] <= list_q[3];
+            list_q[3] <= list_q[2];
+          end
+        endcase
       end
     end else if (decide_valid_q) begin
       logic [NUM_PEAKS-1:0] near;

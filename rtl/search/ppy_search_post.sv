@@ -137,6 +137,11 @@ module ppy_search_post
   logic [CODE_FRAC_W-1:0] lane_frac_q[NUM_PEAKS];
   logic [1:0] offset_pick_q[NUM_PEAKS];
 
+  logic [WIDE_W-1:0] move_base;
+  logic [WIDE_W-1:0] move_step;
+  logic move_back;
+  logic [CODE_FRAC_W+REDUCE_W-1:0] moved;
+
   logic signed [REDUCE_W-1:0] reduce_q;
   logic [CODE_FRAC_W-1:0] reduce_frac_q;
   logic [REDUCE_W-1:0] reduce_modulus_q;
@@ -182,14 +187,6 @@ module ppy_search_post
   assign split = refine ?
       '{chain_log: 3'd0, stream_log: 3'd2} :
       '{chain_log: 3'(4 - job.fields.fold_log), stream_log: 3'(4 - job.fields.fold_log)};
-
-  // Phase moved back by half a chain of lanes at the given rate
-  function automatic logic signed [WIDE_W-1:0] back_half_chain(
-      logic [CHIP_W-1:0] chip, logic [CODE_FRAC_W-1:0] frac, logic [RATE_W-1:0] rate, int half_log);
-    logic signed [WIDE_W-1:0] back;
-    back = WIDE_W'(signed'(rate)) <<< half_log;
-    return signed'(WIDE_W'({chip, frac})) - back;
-  endfunction
 
   assign mul_start = state_q inside {P_OFFSET_CARRIER, P_DOPPLER, P_CARRIER, P_CODE, P_RATE,
                                      P_UNFOLD_LANE, P_CELL_COMPARE, P_CELL_SHIFT, P_HANDOFF_CODE,
@@ -300,6 +297,40 @@ module ppy_search_post
     above = lane & ~half;
     return (lane & half) != '0 ? REDUCE_W'(above) : REDUCE_W'(lane) | ~REDUCE_W'(mask >> 1);
   endfunction
+
+  // Phase moves of the lane phases, one shared add. Only bits below
+  // CODE_FRAC_W + REDUCE_W reach the reduction, so the sign of the shift
+  // does not matter.
+  always_comb begin
+    move_base = WIDE_W'({lane_chip_q[peak_q], lane_frac_q[peak_q]});
+    move_step = WIDE_W'(mul_product);
+    move_back = 1'b0;
+    case (state_q)
+      // Unfolding: chain m starts at the peak phase + m x len / L - E / 2 lanes
+      P_STREAM_BASE: begin
+        move_base = WIDE_W'({peaks[peak_q].chip, peaks[peak_q].frac});
+        move_step = WIDE_W'(signed'(bin_rate_q[peak_q])) <<
+            (LANE_W - 1 - 32'(job.fields.fold_log));
+        move_back = 1'b1;
+      end
+      // Refinement: stream i starts at the lane phase of peak i - E / 2 lanes
+      P_REFINE_BASE: begin
+        move_step = WIDE_W'(signed'(bin_rate_q[peak_q])) << (REFINE_LOG - 1);
+        move_back = 1'b1;
+      end
+      // Unfolding winner: the chain start + e x R
+      P_UNFOLD_LANE: begin
+        move_base = WIDE_W'({stream_chip[unfold_chain_q], stream_frac[unfold_chain_q]});
+      end
+      P_CELL_SHIFT: move_step = WIDE_W'(mul_product >>> 3);
+      P_HANDOFF_RATE: begin
+        move_step = WIDE_W'(mul_product >>> 1);
+        move_back = 1'b1;
+      end
+      default: ;
+    endcase
+    moved = (CODE_FRAC_W + REDUCE_W)'(move_back ? move_base - move_step : move_base + move_step);
+  end
 
   // Reduction modulo len or len x s, one add a clock
   assign reduce_in_range = reduce_extra_q == '0 && reduce_q >= 0 &&
@@ -432,17 +463,9 @@ module ppy_search_post
           end
         end
 
-        // Unfolding: chain m starts at the peak phase + m x len / L - E / 2 lanes
         P_STREAM_BASE: begin
-          logic signed [WIDE_W-1:0] start_phase;
-          start_phase = back_half_chain(
-            peaks[peak_q].chip,
-            peaks[peak_q].frac,
-            bin_rate_q[peak_q],
-            LANE_W - 1 - 32'(job.fields.fold_log)
-          );
-          reduce_q <= REDUCE_W'(start_phase >>> CODE_FRAC_W);
-          reduce_frac_q <= start_phase[CODE_FRAC_W-1:0];
+          reduce_q <= moved[CODE_FRAC_W+:REDUCE_W];
+          reduce_frac_q <= moved[CODE_FRAC_W-1:0];
           reduce_modulus_q <= REDUCE_W'(job.fields.code_len);
           reduce_extra_q <= '0;
           reduce_target_q <= R_STREAM;
@@ -549,11 +572,8 @@ module ppy_search_post
         // Its lane phase: the chain start + e x R
         P_UNFOLD_LANE: begin
           if (mul_done) begin
-            logic [WIDE_W-1:0] lane_phase;
-            lane_phase = WIDE_W'({stream_chip[unfold_chain_q], stream_frac[unfold_chain_q]}) +
-                WIDE_W'(mul_product);
-            reduce_q <= REDUCE_W'(signed'(lane_phase) >>> CODE_FRAC_W);
-            reduce_frac_q <= lane_phase[CODE_FRAC_W-1:0];
+            reduce_q <= moved[CODE_FRAC_W+:REDUCE_W];
+            reduce_frac_q <= moved[CODE_FRAC_W-1:0];
             reduce_modulus_q <= REDUCE_W'(job.fields.code_len);
             reduce_extra_q <= '0;
             reduce_target_q <= R_LANE;
@@ -561,13 +581,9 @@ module ppy_search_post
           end
         end
 
-        // Refinement: stream i starts at the lane phase of peak i - E / 2 lanes
         P_REFINE_BASE: begin
-          logic signed [WIDE_W-1:0] start_phase;
-          start_phase = back_half_chain(lane_chip_q[peak_q], lane_frac_q[peak_q],
-                                        bin_rate_q[peak_q], REFINE_LOG - 1);
-          reduce_q <= REDUCE_W'(start_phase >>> CODE_FRAC_W);
-          reduce_frac_q <= start_phase[CODE_FRAC_W-1:0];
+          reduce_q <= moved[CODE_FRAC_W+:REDUCE_W];
+          reduce_frac_q <= moved[CODE_FRAC_W-1:0];
           reduce_modulus_q <= REDUCE_W'(job.fields.code_len);
           reduce_extra_q <= '0;
           reduce_target_q <= R_REFINE;
@@ -654,13 +670,10 @@ module ppy_search_post
         // Lane phase moved by rho eighths of a lane, rho = +-count
         P_CELL_SHIFT: begin
           if (mul_done) begin
-            logic [WIDE_W-1:0] phase;
-            phase = WIDE_W'({lane_chip_q[peak_q], lane_frac_q[peak_q]}) +
-                WIDE_W'(mul_product >>> 3);
             code_refine_q[peak_q] <= cell_later_q ? CODE_REFINE_W'(cell_count_q) :
                 -CODE_REFINE_W'(cell_count_q);
-            reduce_q <= REDUCE_W'(signed'(phase) >>> CODE_FRAC_W);
-            reduce_frac_q <= phase[CODE_FRAC_W-1:0];
+            reduce_q <= moved[CODE_FRAC_W+:REDUCE_W];
+            reduce_frac_q <= moved[CODE_FRAC_W-1:0];
             reduce_modulus_q <= REDUCE_W'(job.fields.code_len);
             reduce_extra_q <= '0;
             reduce_target_q <= R_CELL;
@@ -684,11 +697,8 @@ module ppy_search_post
         // Moved from the centre of the first snapshot sample to S0
         P_HANDOFF_RATE: begin
           if (mul_done) begin
-            logic signed [WIDE_W-1:0] phase;
-            phase = signed'(WIDE_W'({lane_chip_q[peak_q], lane_frac_q[peak_q]})) -
-                signed'(WIDE_W'(mul_product >>> 1));
-            reduce_q <= REDUCE_W'(phase >>> CODE_FRAC_W);
-            reduce_frac_q <= phase[CODE_FRAC_W-1:0];
+            reduce_q <= moved[CODE_FRAC_W+:REDUCE_W];
+            reduce_frac_q <= moved[CODE_FRAC_W-1:0];
             reduce_modulus_q <= REDUCE_W'(job.fields.code_len);
             reduce_extra_q <= '0;
             reduce_target_q <= R_HANDOFF;

@@ -64,7 +64,6 @@ module ppy_search_replica
     logic [1:0]              ahead_carry;
     logic [RATE_W-1:0]       rate;
     logic [CHIP_W-1:0]       chip;
-    logic [WORD_INDEX_W-1:0] word_index;
     logic [WORD_W-1:0]       current_word;
     logic [WORD_W-1:0]       next_word;
   } sub_stream_t;
@@ -91,6 +90,7 @@ module ppy_search_replica
   logic [MAX_FOLD-1:0] sub_used;
 
   logic [UNITS-1:0] unit_step;
+  logic [UNITS-1:0] settle_q;
   logic [UNITS-1:0] unit_ready;
   logic [UNITS-1:0] unit_primed;
   logic signed [REPLICA_W-1:0] unit_value[UNITS][NUM_STREAMS];
@@ -99,7 +99,8 @@ module ppy_search_replica
   logic [REQUESTS-1:0] request;
   logic request_any;
   logic [REQUEST_W-1:0] request_pick;
-  logic [PRIMARY_ADDR_W-1:0] request_addr[REQUESTS];
+  logic [WORD_INDEX_W-1:0] request_index;
+  logic [WORD_INDEX_W-1:0] request_word;
   logic [REQUEST_W-1:0] return_pick_q;
   logic return_stale_q;
   logic granted;
@@ -125,17 +126,22 @@ module ppy_search_replica
     return (index == last) ? '0 : index + 1'b1;
   endfunction
 
-  function automatic logic [CHIP_W-1:0] wrap_chip(logic [CHIP_W:0] chip, logic [CHIP_W-1:0] len);
-    logic [CHIP_W:0] once;
-    once = (chip >= {1'b0, len}) ? chip - {1'b0, len} : chip;
-    return (once >= {1'b0, len}) ? CHIP_W'(once - {1'b0, len}) : CHIP_W'(once);
+  function automatic logic [WORD_INDEX_W-1:0] word_of(logic [CHIP_W-1:0] chip);
+    return WORD_INDEX_W'(chip >> 6);
   endfunction
 
-  // Main-pass start chips of the sub-streams, fixed for the whole search
+  function automatic logic [CHIP_W-1:0] wrap_chip(logic [CHIP_W:0] chip, logic [CHIP_W-1:0] len);
+    return (chip >= {1'b0, len}) ? CHIP_W'(chip - {1'b0, len}) : CHIP_W'(chip);
+  endfunction
+
+  // Main-pass start chips of the sub-streams, fixed for the whole search.
+  // Each is the one before plus len / L, so one wrap is enough, and they
+  // settle three clocks after the job changes, long before its first preload.
   always_ff @(posedge clk) begin
-    for (int m = 0; m < MAX_FOLD; m++) begin
-      main_start_chip_q[m] <=
-          wrap_chip({1'b0, preload_chip} + (CHIP_W + 1)'(m) * {1'b0, fold_chips}, code_len);
+    main_start_chip_q[0] <= preload_chip;
+    for (int m = 1; m < MAX_FOLD; m++) begin
+      main_start_chip_q[m] <= wrap_chip({1'b0, main_start_chip_q[m-1]} + {1'b0, fold_chips},
+                                        code_len);
     end
   end
 
@@ -209,14 +215,9 @@ module ppy_search_replica
     for (genvar m = 0; m < MAX_FOLD; m++) begin : g_sub
       for (genvar slot = 0; slot < 2; slot++) begin : g_slot
         localparam int INDEX = (u * MAX_FOLD + m) * 2 + slot;
-        logic [WORD_INDEX_W-1:0] word_index;
-        assign word_index = (slot == 0) ? units_q[u].sub[m].word_index : after(
-            units_q[u].sub[m].word_index, last_word_index
-        );
         assign request[INDEX] = sub_used[m] && ((slot == 0) ?
             !status_q[u][m].current_ok && !status_q[u][m].current_pending :
             !status_q[u][m].next_ok && !status_q[u][m].next_pending);
-        assign request_addr[INDEX] = {code_slot, 5'b0} + PRIMARY_ADDR_W'(word_index);
       end
     end
   end
@@ -272,8 +273,12 @@ module ppy_search_replica
     end
   end
 
+  // Word of the picked request, the next word for an odd pick
+  assign request_index = word_of(units_q[request_pick[REQUEST_W-1]].sub[request_pick[2:1]].chip);
+  assign request_word = request_pick[0] ? after(request_index, last_word_index) : request_index;
+
   always_ff @(posedge clk) begin
-    if (issue) issue_addr_q <= request_addr[request_pick];
+    if (issue) issue_addr_q <= {code_slot, 5'b0} + PRIMARY_ADDR_W'(request_word);
   end
 
   // Unit state
@@ -283,12 +288,17 @@ module ppy_search_replica
     assign load_fresh = preload_fresh && (u != 32'(running_q));
     assign load_copy  = preload_copy && (u != 32'(running_q));
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) settle_q[u] <= 1'b0;
+      else settle_q[u] <= load_fresh;
+    end
+
     for (genvar m = 0; m < MAX_FOLD; m++) begin : g_sub
       localparam int CURRENT = (u * MAX_FOLD + m) * 2;
       logic [CHIP_W-1:0] start_chip;
       logic [CHIP_W-1:0] stepped_chip;
       logic [WORD_INDEX_W-1:0] stepped_index;
-      logic [CODE_FRAC_W+1:0] start_ahead;
+      logic [CODE_FRAC_W-1:0] start_frac;
       logic [CODE_FRAC_W+1:0] next_ahead;
       logic move;
       logic fill_current;
@@ -297,16 +307,18 @@ module ppy_search_replica
       assign start_chip = post ? post_chip[m] : main_start_chip_q[m];
 
       // The fraction one step ahead and its carry are kept in registers, so
-      // the chip step does not wait for the fraction add.
-      assign start_ahead = post ? {2'b0, post_frac[m]} + (CODE_FRAC_W + 2)'(post_rate[m]) :
-          {2'b0, main_frac} + (CODE_FRAC_W + 2)'(preload_rate);
+      // the chip step does not wait for the fraction add. A fresh load puts
+      // the start fraction there, and the clock after it adds the rate with
+      // the unit's own adder. No step can fall in that clock, because the
+      // load clears the word status and a step needs the words.
+      assign start_frac = post ? post_frac[m] : main_frac;
       assign next_ahead = {2'b0, units_q[u].sub[m].ahead_frac} +
           (CODE_FRAC_W + 2)'(units_q[u].sub[m].rate);
       assign stepped_chip = step_chip(
           units_q[u].sub[m].chip, units_q[u].sub[m].ahead_carry, code_len
       );
-      assign stepped_index = WORD_INDEX_W'(stepped_chip >> 6);
-      assign move = unit_step[u] && (stepped_index != units_q[u].sub[m].word_index);
+      assign stepped_index = word_of(stepped_chip);
+      assign move = unit_step[u] && (stepped_index != word_of(units_q[u].sub[m].chip));
       assign fill_current = code_search_read_data_valid && !return_stale_q &&
           return_pick_q == REQUEST_W'(CURRENT);
       assign fill_next = code_search_read_data_valid && !return_stale_q &&
@@ -314,15 +326,17 @@ module ppy_search_replica
 
       always_ff @(posedge clk) begin
         if (load_fresh) begin
-          units_q[u].sub[m].frac <= post ? post_frac[m] : main_frac;
-          units_q[u].sub[m].ahead_frac <= start_ahead[CODE_FRAC_W-1:0];
-          units_q[u].sub[m].ahead_carry <= start_ahead[CODE_FRAC_W+:2];
+          units_q[u].sub[m].frac <= start_frac;
+          units_q[u].sub[m].ahead_frac <= start_frac;
           units_q[u].sub[m].rate <= post ? post_rate[m] : preload_rate;
         end else if (load_copy) begin
           units_q[u].sub[m].frac <= units_q[1-u].sub[m].frac;
           units_q[u].sub[m].ahead_frac <= units_q[1-u].sub[m].ahead_frac;
           units_q[u].sub[m].ahead_carry <= units_q[1-u].sub[m].ahead_carry;
           units_q[u].sub[m].rate <= units_q[1-u].sub[m].rate;
+        end else if (settle_q[u]) begin
+          units_q[u].sub[m].ahead_frac <= next_ahead[CODE_FRAC_W-1:0];
+          units_q[u].sub[m].ahead_carry <= next_ahead[CODE_FRAC_W+:2];
         end else if (unit_step[u]) begin
           units_q[u].sub[m].frac <= units_q[u].sub[m].ahead_frac;
           units_q[u].sub[m].ahead_frac <= next_ahead[CODE_FRAC_W-1:0];
@@ -338,13 +352,10 @@ module ppy_search_replica
 
         if (load_fresh) begin
           units_q[u].sub[m].chip <= start_chip;
-          units_q[u].sub[m].word_index <= WORD_INDEX_W'(start_chip >> 6);
         end else if (load_copy) begin
           units_q[u].sub[m].chip <= units_q[1-u].sub[m].chip;
-          units_q[u].sub[m].word_index <= units_q[1-u].sub[m].word_index;
         end else if (unit_step[u]) begin
           units_q[u].sub[m].chip <= stepped_chip;
-          units_q[u].sub[m].word_index <= stepped_index;
         end
       end
 

@@ -47,26 +47,27 @@ module ppy_search_results
 );
 
   typedef struct packed {
-    logic                   valid;
-    logic [ACQ_TAG_W-1:0]   tag;
-    sample_time_t           s0;
-    logic [CODE_SLOT_W-1:0] code_slot;
-    logic [CHIP_W-1:0]      code_len;
-    logic [DESC_W-1:0]      desc_index;
-    logic [NUM_PEAKS-1:0]   peak_valid;
+    logic                 valid;
+    logic [ACQ_TAG_W-1:0] tag;
+    logic [NUM_PEAKS-1:0] peak_valid;
   } table_entry_t;
 
-  typedef struct packed {
-    logic [FREQ_W-1:0]      doppler;
-    logic [CHIP_W-1:0]      chip;
-    logic [CODE_FRAC_W-1:0] frac;
-  } handoff_t;
+  localparam int SLOTS = TABLE_DEPTH + 1;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int STORE_ADDR_W = SLOT_W + 2;
 
-  handoff_t handoff_q[NUM_PEAKS];
   table_entry_t table_q[TABLE_DEPTH];
-  handoff_t table_handoff_q[TABLE_DEPTH][NUM_PEAKS];
+  logic [SLOT_W-1:0] entry_slot_q[TABLE_DEPTH];
+  logic [SLOT_W-1:0] free_slot_q;
   logic [$clog2(TABLE_DEPTH)-1:0] table_next_q;
   logic table_write;
+  logic lookup_hit;
+  logic [$clog2(TABLE_DEPTH)-1:0] lookup_entry;
+  logic lookup_read;
+  logic [STORE_ADDR_W-1:0] lookup_addr;
+  acq_handoff_t store_read;
+  acq_handoff_t store_write;
+  logic lookup_found_q;
   logic record_valid_q;
   record_t record_q;
 
@@ -81,15 +82,35 @@ module ppy_search_results
     return {VALUE_EXPONENT_W'(exponent), VALUE_MANTISSA_W'(value >> exponent)};
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (handoff_write) begin
-      handoff_q[handoff_peak] <= '{
-          doppler: handoff_doppler,
+  // Handoff store of five slots of four peaks, each word the whole lookup
+  // answer. The table entries own four of them and the running search writes
+  // its handoff into the free one, which a table write hands to the new entry
+  // in exchange for the oldest entry's slot. A result thus enters the table
+  // without a copy, and a truncated search only leaves data in the free slot.
+  // S0 and the job fields hold from the capture to the record.
+  assign store_write = '{
+          ref_time: s0,
+          code_slot: code_slot,
+          code_len: code_len,
+          desc_index: desc_index,
           chip: handoff_chip,
-          frac: handoff_frac
+          frac: handoff_frac,
+          doppler: handoff_doppler
       };
-    end
-  end
+
+  ppy_ram_1r1w #(
+      .DEPTH       (SLOTS * NUM_PEAKS),
+      .WIDTH       ($bits(acq_handoff_t)),
+      .SMALL_MACROS(1'b1)
+  ) u_handoff (
+      .clk       (clk),
+      .write_en  (handoff_write),
+      .write_addr({free_slot_q, handoff_peak}),
+      .write_data(store_write),
+      .read_en   (lookup_read),
+      .read_addr (lookup_addr),
+      .read_data (store_read)
+  );
 
   // Record
   always_ff @(posedge clk or negedge rst_n) begin
@@ -130,17 +151,19 @@ module ppy_search_results
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int entry = 0; entry < TABLE_DEPTH; entry++) table_q[entry].valid <= 1'b0;
+      for (int entry = 0; entry < TABLE_DEPTH; entry++) begin
+        table_q[entry].valid <= 1'b0;
+        entry_slot_q[entry]  <= SLOT_W'(entry);
+      end
+      free_slot_q  <= SLOT_W'(TABLE_DEPTH);
       table_next_q <= '0;
     end else begin
       if (table_write) begin
+        entry_slot_q[table_next_q] <= free_slot_q;
+        free_slot_q <= entry_slot_q[table_next_q];
         table_q[table_next_q] <= '{
             valid: 1'b1,
             tag: tag,
-            s0: s0,
-            code_slot: code_slot,
-            code_len: code_len,
-            desc_index: desc_index,
             peak_valid: {peaks[3].valid, peaks[2].valid, peaks[1].valid, peaks[0].valid}
         };
         table_next_q <= table_next_q + 1'b1;
@@ -151,44 +174,37 @@ module ppy_search_results
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (table_write) table_handoff_q[table_next_q] <= handoff_q;
-  end
-
-  // Lookup, the newest entry wins a duplicate tag
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      search_mgr_lookup_valid <= 1'b0;
-      search_mgr_lookup_found <= 1'b0;
-      search_mgr_lookup <= '0;
-    end else begin
-      search_mgr_lookup_valid <= mgr_search_lookup_valid;
-      if (mgr_search_lookup_valid) begin
-        logic found;
-        acq_handoff_t result;
-        found  = 1'b0;
-        result = '0;
-        for (int age = 1; age <= TABLE_DEPTH; age++) begin
-          logic [$clog2(TABLE_DEPTH)-1:0] entry;
-          entry = table_next_q - ($clog2(TABLE_DEPTH))'(age);
-          if (!found && table_q[entry].valid && table_q[entry].tag == mgr_search_lookup_tag &&
-              table_q[entry].peak_valid[mgr_search_lookup_peak]) begin
-            found = 1'b1;
-            result = '{
-                ref_time: table_q[entry].s0,
-                code_slot: table_q[entry].code_slot,
-                code_len: table_q[entry].code_len,
-                desc_index: table_q[entry].desc_index,
-                chip: table_handoff_q[entry][mgr_search_lookup_peak].chip,
-                frac: table_handoff_q[entry][mgr_search_lookup_peak].frac,
-                doppler: table_handoff_q[entry][mgr_search_lookup_peak].doppler
-            };
-          end
-        end
-        search_mgr_lookup_found <= found;
-        search_mgr_lookup <= result;
+  // Lookup, the newest entry wins a duplicate tag. The store is read in the
+  // request clock, so the answer still comes one clock later.
+  always_comb begin
+    logic [$clog2(TABLE_DEPTH)-1:0] entry;
+    lookup_hit = 1'b0;
+    lookup_entry = '0;
+    for (int age = TABLE_DEPTH; age >= 1; age--) begin
+      entry = table_next_q - ($clog2(TABLE_DEPTH))'(age);
+      if (table_q[entry].valid && table_q[entry].tag == mgr_search_lookup_tag &&
+          table_q[entry].peak_valid[mgr_search_lookup_peak]) begin
+        lookup_hit   = 1'b1;
+        lookup_entry = entry;
       end
     end
   end
+
+  assign lookup_read = mgr_search_lookup_valid && lookup_hit;
+  assign lookup_addr = {entry_slot_q[lookup_entry], mgr_search_lookup_peak};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_mgr_lookup_valid <= 1'b0;
+      lookup_found_q <= 1'b0;
+    end else begin
+      search_mgr_lookup_valid <= mgr_search_lookup_valid;
+      if (mgr_search_lookup_valid) lookup_found_q <= lookup_hit;
+    end
+  end
+
+  // The answer is read in the clock of search_mgr_lookup_valid
+  assign search_mgr_lookup = lookup_found_q ? store_read : '0;
+  assign search_mgr_lookup_found = lookup_found_q;
 
 endmodule

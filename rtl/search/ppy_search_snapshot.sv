@@ -33,14 +33,15 @@ module ppy_search_snapshot
   localparam int BANKS = 4;
   localparam int BANK_W = $clog2(BANKS);
   localparam int BANK_ADDR_W = SNAP_ADDR_W - BANK_W;
+  localparam int HALF_W = WORD_W / 2;
 
   logic [SNAP_ADDR_W-1:0] write_addr_q;
   logic write_q;
   logic [WORD_W-1:0] write_data_q;
   logic [SNAP_ADDR_W-1:0] read_addr;
   logic [BANK_W-1:0] read_bank_q;
-  logic [WORD_W-1:0] bank_data[BANKS];
-  logic [WORD_W-1:0] read_data;
+  logic [HALF_W-1:0] bank_data[BANKS][2];
+  logic [HALF_W-1:0] read_data;
   logic [3:0] slot_q;
   logic [3:0] code;
 
@@ -72,7 +73,11 @@ module ppy_search_snapshot
   end
 
   // Four banks, each with its own address select, so no address or enable
-  // net reaches more than a quarter of the RAM macros
+  // net reaches more than a quarter of the RAM macros. Each bank keeps the
+  // low and high eight samples of a word in two RAMs of 32 bits, which fit
+  // the deep 2,048-word macro. A read enables only the half it needs, and
+  // the read multiplexer then takes 32 bits from 16 macros instead of 64 bits
+  // from 64.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic bank_write;
     logic bank_read;
@@ -82,30 +87,31 @@ module ppy_search_snapshot
     assign bank_read  = read && read_addr[SNAP_ADDR_W-1-:BANK_W] == BANK_W'(bank);
     assign bank_addr  = bank_write ? write_addr_q[BANK_ADDR_W-1:0] : read_addr[BANK_ADDR_W-1:0];
 
-    ppy_ram_1p #(
-        .DEPTH(SNAP_WORDS / BANKS),
-        .WIDTH(WORD_W)
-    ) u_ram (
-        .clk  (clk),
-        .en   (bank_write || bank_read),
-        .we   (bank_write),
-        .addr (bank_addr),
-        .wdata(write_data_q),
-        .rdata(bank_data[bank])
-    );
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      ppy_ram_1p #(
+          .DEPTH(SNAP_WORDS / BANKS),
+          .WIDTH(HALF_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (bank_write || (bank_read && read_sample[3] == 1'(half))),
+          .we   (bank_write),
+          .addr (bank_addr),
+          .wdata(write_data_q[half*HALF_W+:HALF_W]),
+          .rdata(bank_data[bank][half])
+      );
+    end
   end
 
   always_ff @(posedge clk) begin
     if (read) read_bank_q <= read_addr[SNAP_ADDR_W-1-:BANK_W];
   end
 
-  assign read_data = bank_data[read_bank_q];
-
   always_ff @(posedge clk) begin
     slot_q <= read_sample[3:0];
   end
 
-  assign code = 4'(read_data >> (4 * slot_q));
+  assign read_data = bank_data[read_bank_q][slot_q[3]];
+  assign code = 4'(read_data >> (4 * slot_q[2:0]));
   assign replay_i = snap_level(code[1], code[0]);
   assign replay_q = snap_level(code[3], code[2]);
 
