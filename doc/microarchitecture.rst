@@ -2135,7 +2135,7 @@ the deep ``fakeram7_2048x39`` and leave a read multiplexer of 16 macros of
 32 bits instead of 64 macros of 64 bits. A replay read enables only the half
 that holds its sample. At the layout size the correlator context and the loops dump FIFO
 take more macros than at the product size, because 8-word RAMs of that
-width fit the 32-word macro poorly. The search result table, the sync job
+width fit the 32-word macro poorly. The search result tags, the sync job
 table and the channel manager control state are flops at both sizes.
 
 Timing approach
