@@ -2,6 +2,7 @@
 """Cover points of the top-level tests, from Verilator coverage data files."""
 import argparse
 import collections
+import fnmatch
 import sys
 
 # Cover groups of the top-level random test
@@ -18,6 +19,61 @@ DEFAULT_GROUPS = [
     "landing_cg",
 ]
 ANONYMOUS_PREFIX = "__vlAnonCG_"
+
+# Bins that cannot occur, with the reason. A rule names a group, a point and one
+# glob per component bin (one for a plain point, one per crossed point for a
+# cross). A rule that matches no bin, or an excluded bin that is hit, fails the
+# report, because either means the reason no longer holds.
+NON_CHANNEL = "{acq,abort,latch,unknown}"
+EXCLUDED = [
+    ("command_cg", "opcode_state_outcome", (NON_CHANNEL, "{tracking,syncing}", "*"),
+     "the channel state is sampled only for TRK, RECFG, STOP and SYNC, others count as idle"),
+    ("command_cg", "opcode_state_outcome", ("{acq,abort,trk,sync,stop,latch,unknown}", "*",
+                                            "replaced"),
+     "OK_REPLACED answers only a RECFG that replaces a pending shadow"),
+    ("command_cg", "opcode_state_outcome", ("recfg", "idle", "{ok,replaced}"),
+     "RECFG of an idle channel is BAD_STATE"),
+    ("command_cg", "opcode_state_outcome", ("{abort,trk,sync,recfg,stop,latch,unknown}", "*",
+                                            "search"),
+     "ABORTED, CAPTURE_ERROR and BAD_SEARCH answer only an ACQ"),
+    ("command_cg", "opcode_state_outcome", ("abort", "idle", "{field,state}"),
+     "ABORT has no checks and is always acknowledged OK"),
+    ("command_cg", "opcode_state_outcome", ("latch", "idle", "{field,state}"),
+     "LATCH has no checks and is always acknowledged OK"),
+    ("command_cg", "opcode_state_outcome", ("unknown", "idle", "{ok,state}"),
+     "an unknown opcode is always BAD_OPCODE"),
+    ("command_cg", "opcode_state_outcome", ("stop", "idle", "ok"),
+     "STOP of an idle channel is BAD_STATE"),
+    ("command_cg", "opcode_state_outcome", ("stop", "{tracking,syncing}", "{field,state}"),
+     "STOP checks only the channel range, which an out-of-range channel fails as idle, and idle"),
+    ("command_cg", "opcode_state_outcome", ("sync", "idle", "ok"),
+     "SYNC of an idle channel is BAD_STATE"),
+    ("truncation_cg", "kind_truncated", ("{restart,wipe}", "auto_1"),
+     "SYNC needs tcoh of one period and RECFG cannot change tcoh while syncing, so the restart "
+     "and the wipe end a one-period interval"),
+    ("sync_cg", "length_k_outcome", ("illegal", "*", "{accepted,result,wiped}"),
+     "a SYNC with a length outside 2 to 1,800 is BAD_CODE"),
+    ("sync_cg", "length_k_outcome", ("*", "illegal", "{accepted,result,wiped}"),
+     "a SYNC with K of 0 is BAD_CODE"),
+    ("search_cg", "mode_fold_spc", ("sideband", "*", "{spc[0],spc[1]}"),
+     "sideband mode needs spc 4, so an ACQ at spc 1 or 2 is BAD_SEARCH and is not sampled"),
+]
+
+
+def expand(pattern):
+    """Globs of a pattern with one {a,b} alternative list at most."""
+    if "{" not in pattern:
+        return [pattern]
+    head, _, rest = pattern.partition("{")
+    choices, _, tail = rest.partition("}")
+    return [head + choice + tail for choice in choices.split(",")]
+
+
+def matches(patterns, components):
+    if len(patterns) != len(components):
+        return False
+    return all(any(fnmatch.fnmatchcase(value, glob) for glob in expand(pattern))
+               for pattern, value in zip(patterns, components))
 
 
 def parse_entry(line):
@@ -54,9 +110,24 @@ def read_bins(paths):
                 point, _, name = rest.partition(".")
                 if group.startswith(ANONYMOUS_PREFIX):
                     group = group[len(ANONYMOUS_PREFIX):]
-                key = (group, point, fields.get("bin", name))
+                name = fields.get("bin", name)
+                components = tuple(fields["Cb"].split(",")) if "Cb" in fields else (name,)
+                key = (group, point, name)
                 counts[key] = counts.get(key, 0) + count
+                COMPONENTS[key] = components
     return counts
+
+
+COMPONENTS = {}
+
+
+def exclusion_of(group, point, name):
+    """Index of the first rule that excludes a bin, or None."""
+    for index, (rule_group, rule_point, patterns, _) in enumerate(EXCLUDED):
+        if (rule_group, rule_point) == (group, point) and \
+                matches(patterns, COMPONENTS[(group, point, name)]):
+            return index
+    return None
 
 
 def main():
@@ -76,12 +147,26 @@ def main():
 
     total_bins = 0
     total_hit = 0
+    total_excluded = 0
+    excluded_hit = []
+    rule_uses = [0] * len(EXCLUDED)
     for (group, point), bins in points.items():
         hit = [f"{name}={count}" for name, count in bins if count > 0]
-        missed = [name for name, count in bins if count == 0]
+        missed = []
+        excluded = 0
+        for name, count in bins:
+            rule = exclusion_of(group, point, name)
+            if rule is not None:
+                rule_uses[rule] += 1
+                excluded += 1
+                if count > 0:
+                    excluded_hit.append(f"{group}.{point}.{name}")
+            elif count == 0:
+                missed.append(name)
         total_bins += len(bins)
         total_hit += len(hit)
-        print(f"cover {group}.{point}: {len(hit)} of {len(bins)} bins hit")
+        total_excluded += excluded
+        print(f"cover {group}.{point}: {len(hit)} of {len(bins)} bins hit, {excluded} excluded")
         print(f"  hit: {', '.join(hit) if hit else '-'}")
         print(f"  missed: {', '.join(missed) if missed else '-'}")
 
@@ -90,10 +175,20 @@ def main():
     absent = [group for group in args.require if group not in present]
     print(f"cover points: {total_hit} of {total_bins} bins hit in {len(points)} points "
           f"of {len(present)} groups")
+    print(f"cover points: {total_excluded} bins excluded as unable to occur, "
+          f"{total_hit} of {total_bins - total_excluded} other bins hit")
+    status = 0
+    for index, uses in enumerate(rule_uses):
+        if uses == 0 and EXCLUDED[index][0] in present:
+            print(f"cover_points: exclusion matches no bin: {EXCLUDED[index][:3]}")
+            status = 1
+    for name in excluded_hit:
+        print(f"cover_points: excluded bin was hit: {name}")
+        status = 1
     if absent:
         print("cover_points: no data for " + ", ".join(absent))
         return 1
-    return 0
+    return status
 
 
 if __name__ == "__main__":

@@ -12,10 +12,22 @@ package ppy_model_pkg;
   // FIFO and pipeline latency, so every timing window is widened by this.
   localparam longint unsigned TIME_SLACK = 64;
 
-  // A swap at an epoch of block b is made while the correlator processes that block, so the
-  // checks see it from sample time 1,024 (b + 1) on and, by the 7,000-clock load budget, by
-  // 700 samples after that. The exact sample between is not specified.
-  localparam longint unsigned SWAP_SEEN_SAMPLES = 700;
+  // Command checks against a swap of channel c in block b. Clock 0 takes the block's last
+  // sample, and a commit from clock 19 + 136 c on sees the swap. The ACK is taken at least two
+  // clocks after the commit.
+  localparam int SWAP_SEEN_BASE_CLOCKS = 19;
+  localparam int SLOT_CLOCKS = 136;
+  localparam int ACK_DELAY_MIN_CLOCKS = 2;
+
+  // The take of a sample moves against its fe_clk edge by at most two clocks from one sample
+  // to the next. The interface specification gives no upper bound on the ACK's wait after
+  // the commit, so this one comes from the microarchitecture: the ACK former takes one
+  // acknowledgment every second clock round robin over three inputs and waits for the record
+  // FIFO grant among six sources. It holds only while the record path has room, so no bound is
+  // used for an ACK near a time when the ring was full.
+  localparam int INGRESS_SPREAD_CLOCKS = 2;
+  localparam int ACK_DELAY_MAX_CLOCKS = 20;
+  localparam real CORE_PERIOD_NS = 1.0e3 / 409.2;
 
   // Register addresses
   localparam int unsigned ADDR_CTRL = 'h0010;
@@ -165,6 +177,9 @@ package ppy_model_pkg;
     int wipe_table[32*256];
     int cos_table[32];
     int sin_table[32];
+    real sample_ns[];
+    longint unsigned full_first[$];
+    longint unsigned full_last[$];
     int unsigned errors;
     int unsigned dropped_allowance;
     int unsigned missing;
@@ -271,6 +286,9 @@ package ppy_model_pkg;
 
     function void reset_samples();
       codes = new[1 << 16];
+      sample_ns = new[1 << 16];
+      full_first.delete();
+      full_last.delete();
       num_samples = 0;
       gap_blocks.delete();
     endfunction
@@ -312,7 +330,7 @@ package ppy_model_pkg;
     endfunction
 
     function void push(longint unsigned sample_time, bit [3:0] i_code, bit [3:0] q_code, bit gap,
-                       bit two_bit);
+                       bit two_bit, real taken_ns = -1.0);
       bit [7:0] code;
       if (sample_time < num_samples) begin
         // a front-end reset reuses the numbers of a discarded partial block
@@ -327,13 +345,44 @@ package ppy_model_pkg;
       if (two_bit) code = {i_code[1], 2'b00, i_code[0], q_code[1], 2'b00, q_code[0]};
       else code = {i_code, q_code};
       if (gap) gap_blocks[sample_time/BLOCK] = 1'b1;
-      append(code);
+      append(code, taken_ns);
     endfunction
 
-    function void append(bit [7:0] code);
-      if (num_samples >= codes.size()) codes = new[2 * codes.size()] (codes);
+    function void append(bit [7:0] code, real taken_ns = -1.0);
+      if (num_samples >= codes.size()) begin
+        codes = new[2 * codes.size()] (codes);
+        sample_ns = new[codes.size()] (sample_ns);
+      end
       codes[num_samples] = code;
+      sample_ns[num_samples] = taken_ns;
       num_samples++;
+    endfunction
+
+    // The ring was seen full, or nearly, with this many samples in
+    function void note_ring_full(longint unsigned sample_time);
+      if (full_last.size() > 0 && sample_time <= full_last[$] + 1) full_last[$] = sample_time;
+      else begin
+        full_first.push_back(sample_time);
+        full_last.push_back(sample_time);
+      end
+    endfunction
+
+    // The record path may have been blocked between two sample times. The record FIFO takes
+    // up to a block to drain once the ring has room again.
+    function bit ring_full_between(longint unsigned first, longint unsigned last);
+      foreach (full_first[n])
+      if (full_first[n] <= last && full_last[n] + BLOCK >= first) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Core clocks from the fe_clk edge of sample first to that of sample last, or 0 with
+    // known cleared when either has no time
+    function longint clocks_between(longint unsigned first, longint unsigned last,
+                                    output bit known);
+      known = first < num_samples && last < num_samples && sample_ns[first] >= 0.0 &&
+          sample_ns[last] >= 0.0;
+      if (!known) return 0;
+      return longint'($floor((sample_ns[last] - sample_ns[first]) / CORE_PERIOD_NS + 0.5));
     endfunction
 
     function bit gap_block(longint unsigned block);
@@ -1012,6 +1061,9 @@ package ppy_model_pkg;
     bit early_updates[bit [63:0]];
     bit unchecked_gen_valid;
     int unsigned unchecked_gen_limit;
+    bit last_swap_valid;
+    longint unsigned last_swap_block;
+    int unsigned gen_before_last_swap;
     longint unsigned last_dump_time;
     longint unsigned last_dump_gen;
     int unsigned dumps_received;
@@ -1077,6 +1129,7 @@ package ppy_model_pkg;
       early_updates.delete();
       unchecked_gen_valid = 1'b0;
       unchecked_gen_limit = 0;
+      last_swap_valid = 1'b0;
     endfunction
 
     function void receive(bit [511:0] rec);
@@ -1195,6 +1248,7 @@ package ppy_model_pkg;
                    (st.generation + 1) & GEN_MASK
                    ));
       cancel_sync(cmd);
+      last_swap_valid = 1'b0;
       drain_before(cmd.ack_gen, mode == LOST);
       if (mode == LOST) begin
         unchecked_gen_valid = 1'b1;
@@ -1288,6 +1342,7 @@ delta %0d is not below 2^31", cmd.id, index, cmd.start_block, cmd.args[4], delta
                    (st.generation + 1) & GEN_MASK
                    ));
       cancel_sync(cmd);
+      last_swap_valid = 1'b0;
       drain_before(cmd.ack_gen, mode == LOST);
       if (mode == LOST) begin
         unchecked_gen_valid = 1'b1;
@@ -1320,10 +1375,18 @@ delta %0d is not below 2^31", cmd.id, index, cmd.start_block, cmd.args[4], delta
 
         if (!cmd.accepted()) begin
           if (mode != IDLE && !reached) return 1;
+          if (mode == RUN && cmd.opcode inside {OP_RECFG, OP_SYNC} &&
+              cmd.status inside {ACK_BUSY, ACK_SYNC_TCOH, ACK_NOT_WIPED, ACK_BAD_STATE} &&
+              b < checked_block(cmd.ack_time))
+            return 1;
+          // a rejection checked before the last swap of the model was seen names the
+          // generation before it
           if (cmd.opcode != OP_LATCH && !(cmd.status inside {ACK_BAD_CHANNEL, ACK_BAD_DESCRIPTOR,
                                                             ACK_BAD_OPCODE, ACK_UNSUPPORTED}) &&
               !(cmd.ack_gen == st.generation ||
-                (mode != IDLE && cmd.ack_gen == ((st.generation + 1) & GEN_MASK))))
+                (mode != IDLE && cmd.ack_gen == ((st.generation + 1) & GEN_MASK)) ||
+                (last_swap_valid && cmd.ack_gen == gen_before_last_swap &&
+                 !swap_surely_seen(last_swap_block, cmd.ack_time))))
             store.fail($sformatf("ACK of rejected command id %0d ch %0d: generation %0d, %0d \
 in force", cmd.id, index, cmd.ack_gen, st.generation));
           if (mode != IDLE) check_sync_rejection(cmd);
@@ -1393,10 +1456,15 @@ pending, BUSY expected", cmd.id, index, status_text(cmd.status), shadow_kind.nam
 the code is not wiped", cmd.id, index, status_text(cmd.status)));
             end
             if (sync_state == SYNC_ACCUMULATE &&
-                cmd.ack_time < BLOCK * (sync_restart_time / BLOCK + 1))
+                swap_surely_unseen(sync_restart_time / BLOCK, cmd.ack_time))
               store.fail($sformatf("RECFG id %0d ch %0d acknowledged %s at %0d, before the block \
 of the restart swap at %0d had arrived, BUSY expected", cmd.id, index, status_text(cmd.status),
                                    cmd.ack_time, sync_restart_time));
+            if (sync_wiped_once && sync_state == SYNC_NONE &&
+                swap_surely_unseen(sync_wipe_time / BLOCK, cmd.ack_time))
+              store.fail($sformatf("RECFG id %0d ch %0d acknowledged %s at %0d, before the wipe \
+swap at %0d could be seen, BUSY expected", cmd.id, index, status_text(cmd.status), cmd.ack_time,
+                                   sync_wipe_time));
             if (sync_state == SYNC_ACCUMULATE && cmd.args[5][7:0] != st.active.tcoh)
               store.fail($sformatf("RECFG id %0d ch %0d changes tcoh while the channel syncs and \
 was acknowledged %s, SYNC_TCOH expected", cmd.id, index, status_text(cmd.status)));
@@ -1473,21 +1541,84 @@ pending, BUSY expected", cmd.id, index));
       return 1;
     endfunction
 
-    // Whether the check of cmd may have come before the swap that the model makes in block b or
-    // later. The wipe is armed at the block after the last prompt, but the result reaches the
-    // manager only after the correlation, so that case keeps a block of margin.
+    // Whether the check of cmd may have come after a swap that the model makes in block b, so
+    // that block must run first. The wipe is armed at the block after the last prompt, but the
+    // result reaches the manager only after the correlation, so that case keeps a block of
+    // margin.
     function bit shadow_may_be_unseen(longint unsigned b, ppy_model_cmd cmd);
       if (shadow_kind == SHADOW_WIPE) return b <= must_block(cmd.ack_time);
-      return b < checked_block(cmd.ack_time);
+      return !swap_surely_unseen(b, cmd.ack_time);
+    endfunction
+
+    // A command acknowledged at t_ack was committed before a swap of this channel in block b
+    // could be seen. Sample t_ack entered the core after the ACK clock, which is at least two
+    // clocks after the commit.
+    function bit swap_surely_unseen(longint unsigned b, longint unsigned t_ack);
+      longint unsigned last = BLOCK * b + BLOCK - 1;
+      longint clocks;
+      bit known;
+      if (t_ack <= last) return 1'b1;
+      clocks = store.clocks_between(last, t_ack, known);
+      if (!known) return 1'b0;
+      return clocks + INGRESS_SPREAD_CLOCKS <=
+          SWAP_SEEN_BASE_CLOCKS + SLOT_CLOCKS * index + ACK_DELAY_MIN_CLOCKS;
+    endfunction
+
+    // A command acknowledged at t_ack was committed after a swap of this channel in block b was
+    // seen. Sample t_ack - 1 entered the core by the ACK clock.
+    function bit swap_surely_seen(longint unsigned b, longint unsigned t_ack);
+      longint unsigned last = BLOCK * b + BLOCK - 1;
+      longint clocks;
+      bit known;
+      if (t_ack <= last + 1) return 1'b0;
+      if (store.ring_full_between(BLOCK * b, t_ack)) return 1'b0;
+      clocks = store.clocks_between(last, t_ack - 1, known);
+      if (!known) return t_ack >= BLOCK * (b + 2);
+      return clocks - INGRESS_SPREAD_CLOCKS - ACK_DELAY_MAX_CLOCKS >=
+          SWAP_SEEN_BASE_CLOCKS + SLOT_CLOCKS * index;
+    endfunction
+
+    // Whether the swap at epoch_time of block b happened although no SWAP record of it was
+    // read: 1 when it did and its record was lost, 0 when it did not, -1 when the records read
+    // so far cannot tell. Every swap raises the generation by one, and so does a TRK or STOP,
+    // so the next record after the epoch tells, unless a re-task may lie between.
+    function int swap_record_dropped(longint unsigned b, longint unsigned epoch_time,
+                                     int unsigned generation, bit final_mode);
+      int unsigned next_gen = (generation + 1) & GEN_MASK;
+      bit retask = 1'b0;
+      if (b >= shadow_must) return 1;
+      foreach (swap_queue[n])
+      if (field(swap_queue[n], 64, 48) > epoch_time)
+        return field(swap_queue[n], 16, 16) == next_gen ? 0 : 1;
+      foreach (dump_queue[n])
+      if (field(dump_queue[n], 64, 48) == epoch_time && field(dump_queue[n], 16, 16) == generation &&
+          field(dump_queue[n], 112 + FLAG_TRUNCATED, 1) == 1)
+        return 1;
+      for (int n = cmd_next; n < cmds.size(); n++)
+      if (cmds[n].opcode inside {OP_TRK, OP_STOP}) retask = 1'b1;
+      foreach (dump_queue[n]) begin
+        longint unsigned t = field(dump_queue[n], 64, 48);
+        if (t <= epoch_time) continue;
+        if (field(dump_queue[n], 16, 16) == generation) return 0;
+        if (t < BLOCK * (b + 1) || !retask) return 1;
+        break;
+      end
+      foreach (latch_queue[n]) begin
+        longint unsigned t = field(latch_queue[n], 64, 48);
+        if (t <= epoch_time) continue;
+        if (field(latch_queue[n], 16, 16) == generation) return 0;
+        if (!retask) return 1;
+        break;
+      end
+      return final_mode ? 0 : -1;
     endfunction
 
     // TRK cancels a pending RECFG when the manager takes it, which can come before the swap
-    // that block b would make. Acknowledged before block b ended, it surely does. Acknowledged
-    // while block b may still be processed, a SWAP record inside block b shows the swap won.
+    // that block b would make. Between the two exact bounds a SWAP record inside block b shows
+    // that the swap won.
     function bit trk_cancels_shadow(longint unsigned b, ppy_model_cmd cmd);
-      longint unsigned seen = checked_block(cmd.ack_time);
-      if (b >= seen) return 1'b1;
-      if (b + 1 < seen || cmd.ack_time >= BLOCK * (b + 1) + SWAP_SEEN_SAMPLES) return 1'b0;
+      if (swap_surely_unseen(b, cmd.ack_time)) return 1'b1;
+      if (swap_surely_seen(b, cmd.ack_time)) return 1'b0;
       foreach (swap_queue[n]) if (field(swap_queue[n], 64, 48) / BLOCK == b) return 1'b0;
       return 1'b1;
     endfunction
@@ -1675,6 +1806,8 @@ pending, BUSY expected", cmd.id, index));
       st.shadow_pending = 1'b1;
       sync_state = SYNC_WIPE;
       sync_wipe_waiting = 1'b0;
+      store.note($sformatf("ch %0d: wipe shadow from block %0d, advance %0d", index, first,
+                           shadow_advance));
     endfunction
 
     // After a committed swap of block b
@@ -1798,6 +1931,17 @@ pending, BUSY expected", cmd.id, index));
     // SYNC records leave the sync unit in job order, with no order against channel records
     function void match_sync(bit final_mode);
       while (sync_queue.size() > 0 && sync_expected.size() > 0) begin
+        if (store.dropped_allowance > 0 && field(
+                sync_queue[0], 64, 48
+            ) != field(
+                sync_expected[0], 64, 48
+            )) begin
+          if (!sync_optional[0])
+            store.lose($sformatf("SYNC ch %0d t %0d", index, field(sync_expected[0], 64, 48)));
+          void'(sync_expected.pop_front());
+          void'(sync_optional.pop_front());
+          continue;
+        end
         if (sync_optional[0] && field(
                 sync_queue[0], 64, 48
             ) != field(
@@ -1825,16 +1969,13 @@ pending, BUSY expected", cmd.id, index));
       sync_queue.delete();
     endfunction
 
-    // Latest acknowledgment time at which a check may still see the state before a swap
-    static function longint unsigned swap_seen_by(longint unsigned swap_time);
-      return BLOCK * (swap_time / BLOCK + 1) + SWAP_SEEN_SAMPLES;
-    endfunction
-
-    // A sync-related rejection must match what the channel was doing when it was checked
+    // A sync-related rejection must match what the channel was doing when it was checked. The
+    // model has run every block that ended before the acknowledgment, so only the last swap
+    // can lie on either side of the check.
     function void check_sync_rejection(ppy_model_cmd cmd);
       bit near_restart = sync_state == SYNC_ACCUMULATE &&
-          cmd.ack_time < swap_seen_by(sync_restart_time);
-      bit near_wipe = sync_wiped_once && cmd.ack_time < swap_seen_by(sync_wipe_time);
+          !swap_surely_seen(sync_restart_time / BLOCK, cmd.ack_time);
+      bit near_wipe = sync_wiped_once && !swap_surely_seen(sync_wipe_time / BLOCK, cmd.ack_time);
       bit syncing = sync_state != SYNC_NONE || near_wipe;
       bit plausible = 1'b1;
       case (cmd.opcode)
@@ -2192,20 +2333,35 @@ pending, BUSY expected", cmd.id, index));
           end
         end
         if (first_qualifying >= 0) begin
+          longint unsigned epoch_time = block_start + first_qualifying;
           if (swap_queue.size() == 0) begin
-            if (!final_mode) return 1'b0;
-            if (b >= shadow_must && store.required(b))
+            int dropped;
+            if (!final_mode && !store.lost_before(b)) return 1'b0;
+            dropped = swap_record_dropped(b, epoch_time, s.generation, final_mode);
+            if (dropped < 0) return 1'b0;
+            if (dropped > 0) begin
+              swap_at = first_qualifying;
+              if (store.required(b))
+                store.lose($sformatf("SWAP ch %0d gen %0d t %0d", index,
+                                     (s.generation + 1) & GEN_MASK, epoch_time));
+            end else if (b >= shadow_must && store.required(b))
               store.fail($sformatf(
                          "ch %0d: no SWAP for the %s shadow at epoch %0d",
                          index,
                          shadow_kind.name(),
-                         block_start + first_qualifying
+                         epoch_time
                          ));
           end else begin
             longint unsigned t = field(swap_queue[0], 64, 48);
             if (t == block_start + first_qualifying) begin
               swap_at = first_qualifying;
               swap_consumed = 1'b1;
+            end else if (t > epoch_time && store.dropped_allowance > 0 &&
+                         swap_record_dropped(b, epoch_time, s.generation, 1'b1) > 0) begin
+              // a later SWAP two generations on shows that this one was dropped
+              swap_at = first_qualifying;
+              store.lose($sformatf("SWAP ch %0d gen %0d t %0d", index,
+                                   (s.generation + 1) & GEN_MASK, epoch_time));
             end else if (t < block_start + first_qualifying) begin
               store.fail(
                   $sformatf(
@@ -2225,6 +2381,10 @@ pending, BUSY expected", cmd.id, index));
           end
         end
       end
+
+      if (swap_at >= 0)
+        store.note($sformatf("ch %0d: %s swap at %0d%s", index, shadow_kind.name(),
+                             block_start + swap_at, swap_consumed ? "" : ", its record lost"));
 
       // the restart and the wipe move the secondary index from their epoch on
       if (swap_at >= 0 && shadow_kind == SHADOW_RESTART)
@@ -2368,7 +2528,9 @@ pending, BUSY expected", cmd.id, index));
         return 1'b0;
 
       foreach (expected_dumps[n]) begin
-        if (taken < dump_queue.size() && field(dump_queue[taken], 64, 48) < BLOCK * (b + 1)) begin
+        if (taken < dump_queue.size() && field(dump_queue[taken], 64, 48) < BLOCK * (b + 1) &&
+            !(store.dropped_allowance > 0 &&
+              field(dump_queue[taken], 64, 48) > field(expected_dumps[n], 64, 48))) begin
           dumps_checked++;
           void'(check_dump(expected_dumps[n], dump_queue[taken]));
           taken++;
@@ -2428,9 +2590,14 @@ pending, BUSY expected", cmd.id, index));
       s.prev_carrier_word = carrier_word;
       s.prev_code_word = code_word;
       for (int n = 0; n < HISTORY; n++) s.history[n] = replica[BLOCK+n];
+      if (swap_at >= 0) begin
+        last_swap_valid = 1'b1;
+        last_swap_block = b;
+        gen_before_last_swap = st.generation;
+      end
       st = s;
       loop_st = ls;
-      if (swap_consumed) sync_after_swap(shadow_kind, swap_gen, swap_time, b);
+      if (swap_at >= 0) sync_after_swap(shadow_kind, swap_gen, swap_time, b);
       foreach (expected_dumps[n]) sync_prompt(expected_dumps[n], b);
       block++;
       blocks_run++;
@@ -2455,7 +2622,7 @@ pending, BUSY expected", cmd.id, index));
           if (b < must_block(cmd.ack_time)) covered.push_back(cmd);
         end else if (absent != 0 && b >= must_block(cmd.ack_time)) begin
           if (latch_optional.exists(cmd.id)) latch_optional.delete(cmd.id);
-          else if (absent == 2)
+          else if (absent == 2 && store.dropped_allowance == 0)
             store.fail($sformatf(
                        "%s: LATCH id %0d should have latched ch %0d at %0d",
                        record_name(
@@ -2702,8 +2869,8 @@ pending, BUSY expected", cmd.id, index));
     endfunction
 
     function void push_sample(longint unsigned sample_time, bit [3:0] i_code, bit [3:0] q_code,
-                              bit gap);
-      store.push(sample_time, i_code, q_code, gap, ctrl[0]);
+                              bit gap, real taken_ns = -1.0);
+      store.push(sample_time, i_code, q_code, gap, ctrl[0], taken_ns);
     endfunction
 
     function void push_command(int unsigned cmd_id, int unsigned opcode,

@@ -86,6 +86,7 @@ class ppy_tb_env;
     fe = new(fe_vif, model, seed);
     cycle_limit = 2_000_000;
     show_records = $test$plusargs("show_records");
+    model.set_verbose($test$plusargs("model_notes"));
     reader_paused = 0;
     reader_active = 0;
     poll_min = 20;
@@ -134,8 +135,21 @@ class ppy_tb_env;
       fe.run();
       memory.run();
       ring_reader();
+      ring_full_watch();
       watchdog();
     join_none
+  endtask
+
+  // Tells the model when the record path may be blocked: the ring full or nearly so, or the
+  // writer stopped by an error response. Four slots of margin cover the bursts in flight.
+  local task automatic ring_full_watch();
+    forever begin
+      @(posedge core_vif.clk);
+      if (!core_vif.rst_n) continue;
+      if (memory.stopped ||
+          longint'(memory.acked_index) + 4 >= longint'(consumed) + (longint'(1) << ring_size_log2))
+        model.store.note_ring_full(fe.core_time);
+    end
   endtask
 
   local task automatic watchdog();

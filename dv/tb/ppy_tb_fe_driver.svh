@@ -105,9 +105,10 @@ class ppy_tb_fe_driver;
     generator_time++;
   endfunction
 
-  // The model takes every sample as the core accepts it, so its view of time keeps up
+  // The model takes every sample as the core accepts it, so its view of time keeps up. The
+  // edge time lets the model place command checks against the block schedule.
   local function void accept();
-    model.push_sample(core_time, presented_i, presented_q, pending_gap);
+    model.push_sample(core_time, presented_i, presented_q, pending_gap, $realtime);
     pending_gap = 0;
     core_time++;
     samples_accepted++;

@@ -532,6 +532,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
   ppy_tb_random_coverage coverage;
   ppy_tb_random_fault_e faults[$];
   int unsigned command_count;
+  int unsigned drop_blocks;
 
   // Codes and the signals on them
   int code_length[NumCodes] = '{256, 256, 512, 1020, 1023};
@@ -558,6 +559,8 @@ class ppy_tb_test_random extends ppy_tb_search_test;
 
   // Invariant bookkeeping
   int last_gen[int][int];
+  int unsigned last_overflows[int][int];
+  int unsigned overflows_seen;
   bit seen_time[string];
   int unsigned records_processed;
   int unsigned invariant_checks;
@@ -580,6 +583,8 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     coverage = new();
     command_count = 60;
     void'($value$plusargs("commands=%d", command_count));
+    drop_blocks = 0;
+    void'($value$plusargs("drop_blocks=%d", drop_blocks));
     parse_faults();
   endfunction
 
@@ -640,6 +645,8 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     foreach (chan_signal[c]) chan_signal[c] = -1;
     pushed_signal.delete();
     last_gen.delete();
+    last_overflows.delete();
+    overflows_seen = 0;
     seen_time.delete();
     records_processed = 0;
     tag_certain.delete();
@@ -1178,11 +1185,23 @@ class ppy_tb_test_random extends ppy_tb_search_test;
   endtask
 
   // Firmware stops reading until the ring is full and holds it there for about one block, which
-  // the 64-record FIFO absorbs, so nothing is dropped and the model keeps every channel
+  // the 64-record FIFO absorbs. With +drop_blocks the hold lasts that many blocks longer, so
+  // channel, SYNC and ACQ records are dropped. No command is pushed from the time every earlier
+  // one has its ACK until the hold ends, because the model needs every acknowledgment.
   local task automatic ring_full();
     bit [31:0] done_count;
-    longint unsigned limit = env.cycle + 60 * 10240;
+    longint unsigned limit;
     bit full = 0;
+    bit dropping = 0;
+    if (drop_blocks > 0) begin
+      env.push_lock.get(1);
+      all_acknowledged(env.cycle + 40 * 10240, dropping);
+      if (!dropping) begin
+        env.push_lock.put(1);
+        $display("random: commands still unacknowledged, the hold stays short of drops");
+      end
+    end
+    limit = env.cycle + 60 * 10240;
     paused = 1;
     while (env.cycle < limit && !resetting) begin
       env.core_cycles(200);
@@ -1195,9 +1214,22 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     if (full) begin
       coverage.host_cg.sample(1);
       env.core_cycles(4000 + rng.below(6000));
+      if (dropping) env.core_cycles(10240 * drop_blocks);
     end
     paused = 0;
-    $display("random: reader paused until the ring %s", full ? "was full" : "timed out");
+    if (dropping) env.push_lock.put(1);
+    $display("random: reader paused until the ring %s%s", full ? "was full" : "timed out",
+             dropping ? $sformatf(", then %0d blocks more", drop_blocks) : "");
+  endtask
+
+  // Every pushed command has its ACK and no capture waits to end, or the limit passed
+  local task automatic all_acknowledged(longint unsigned limit, output bit done);
+    forever begin
+      done = !resetting;
+      foreach (env.pushed_opcode[id]) if (!env.acks.exists(id)) done = 0;
+      if (done || env.cycle >= limit || resetting) return;
+      env.core_cycles(500);
+    end
   endtask
 
   local function int activity();
@@ -1298,7 +1330,10 @@ class ppy_tb_test_random extends ppy_tb_search_test;
         end
         if (channel < env.num_channels && !addressed.exists(channel)) unaddressed_dumps++;
       end
-      REC_OVERFLOW: coverage.host_cg.sample(2);
+      REC_OVERFLOW: begin
+        coverage.host_cg.sample(2);
+        overflows_seen++;
+      end
       default: ;
     endcase
     if (kind inside {REC_DUMP, REC_SWAP, REC_LATCH}) check_generation(record);
@@ -1306,12 +1341,15 @@ class ppy_tb_test_random extends ppy_tb_search_test;
 
   // Records of one source keep their order, so per channel and type the generation never
   // goes back, a SWAP raises it, a dump flagged first of generation opens a new one and
-  // no record repeats a sample time
+  // no record repeats a sample time. Across an OVERFLOW record the dump that opened a
+  // generation may be among the dropped ones.
   local function void check_generation(bit [511:0] record);
     int kind = record_type(record);
     int channel = record_channel(record);
     int generation = record_generation(record);
     bit first = flag(record, FLAG_FIRST_OF_GEN);
+    bit across_drop = last_overflows.exists(channel) && last_overflows[channel].exists(kind) &&
+        last_overflows[channel][kind] != overflows_seen;
     string key = $sformatf("%0d/%0d/%0d", kind, channel, record_time(record));
     invariant_checks++;
     if (seen_time.exists(key)) $error("invariant: %s repeats an earlier record", record_name(record));
@@ -1324,7 +1362,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
                previous);
       if (kind == REC_SWAP && step == 0)
         $error("invariant: %s does not raise the generation", record_name(record));
-      if (kind == REC_DUMP && step != 0 && !first)
+      if (kind == REC_DUMP && step != 0 && !first && !across_drop)
         $error("invariant: %s opens generation %0d without the first-of-generation flag",
                record_name(record), generation);
       if (kind == REC_DUMP && step == 0 && first)
@@ -1332,6 +1370,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
                generation);
     end
     last_gen[channel][kind] = generation;
+    last_overflows[channel][kind] = overflows_seen;
   endfunction
 
   local function void observe_ack(bit [511:0] record);

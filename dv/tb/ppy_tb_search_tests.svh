@@ -1632,12 +1632,20 @@ endclass
 // in the channel's latched code phase. The signals are strong (60 dB-Hz, four noncoherent
 // intervals) because at 53 dB-Hz the neighbouring cells of a peak at spc 1 are buried in noise
 // and the refinement goes the wrong way often enough to reach 0.24 chip.
+//
+// With near_wrap every code sits within a chip before the end of its period, at 1,022 chips
+// plus q/8, and the window runs on past chip 0. At spc 1 the correction back to S0 is 0.49
+// chip, so the lane phase and the handoff cross the code wrap in either order. TRK allows a
+// rate of at most len x 2^22, so the correction never reaches a whole code period and one wrap
+// is the most a handoff can take.
 class ppy_tb_test_acq_handoff_sweep extends ppy_tb_search_test;
   int spc_code;
+  bit near_wrap;
 
-  function new(ppy_tb_env test_env, int spc_selector);
+  function new(ppy_tb_env test_env, int spc_selector, bit wrap = 0);
     super.new(test_env);
     spc_code = spc_selector;
+    near_wrap = wrap;
   endfunction
 
   virtual function longint unsigned cycle_budget();
@@ -1669,7 +1677,7 @@ class ppy_tb_test_acq_handoff_sweep extends ppy_tb_search_test;
     align_to_block(start);
     for (int q = 0; q < count; q++) begin
       real lanes = (real'(q) + 0.1 * rng.uniform()) / 8.0;
-      chips[q] = 20 + rng.below(980);
+      chips[q] = near_wrap ? 1022 : 20 + rng.below(980);
       signals[q] = make_signal(codes[q], MOD_BPSK, L1ChipRate, L1Carrier, L1caIf,
                                real'(rng.range(-300, 300)), 60.0, start);
       signals[q].chips_at_zero += real'(chips[q]) + lanes / real'(spc);
@@ -1833,6 +1841,10 @@ function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
     end
     "acq_handoff_sweep2": begin
       acq_handoff_sweep = new(env, 1);
+      return acq_handoff_sweep;
+    end
+    "acq_handoff_wrap": begin
+      acq_handoff_sweep = new(env, 0, 1);
       return acq_handoff_sweep;
     end
     default: begin

@@ -906,11 +906,115 @@ class ppy_tb_test_sync_l1c_full extends ppy_tb_test_sync;
   endtask
 endclass
 
+// Tied peaks at delays 0 and Ns - 1. The local code is ten zeros and ten ones from a drawn
+// rotation t, and the transmitted bits follow it except at t, where they repeat bit t - 1, so
+// R(0) and R(Ns - 1) both match 18 of 20 bits. Without noise, on a balanced 256-chip code with
+// zero IF and Doppler and all loop bandwidths 0, every prompt is exactly +P or -P, so the tie
+// is exact and the pick must keep delay 0 with the second peak equal to the peak.
+class ppy_tb_test_sync_tie extends ppy_tb_test_sync;
+  localparam int Period = 1024;
+  localparam int Length = 20;
+  localparam int DescZeroIf = 6;
+  localparam int Level = 5;
+
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 2_000_000;
+  endfunction
+
+  task automatic body();
+    bit code[];
+    bit local_code[];
+    bit sent[];
+    bit [511:0] ack;
+    bit [511:0] result;
+    ppy_tb_signal signal;
+    longint unsigned start;
+    longint unsigned grid;
+    longint unsigned restart_block;
+    int ones[$];
+    int channel = rng.below(env.num_channels);
+    int turn = rng.below(Length);
+    longint expected_peak;
+    setup_bands();
+    env.set_descriptor(DescZeroIf, 4, MOD_BPSK, 0, L5ChipRate, 0.0, 0.0);
+    env.set_ctrl(0, 1);
+
+    // Balanced primary, so the constant Q level adds nothing to the prompt
+    code = new[256];
+    for (int k = 0; k < 256; k++) ones.push_back(k);
+    ones.shuffle();
+    for (int k = 0; k < 128; k++) code[ones[k]] = 1;
+    env.load_code(9, code);
+
+    local_code = new[Length];
+    sent = new[Length];
+    foreach (local_code[j]) local_code[j] = ((j - turn + Length) % Length) < Length / 2;
+    foreach (sent[j]) sent[j] = local_code[j];
+    sent[turn] = local_code[(turn + Length - 1) % Length];
+    env.load_secondary(60, local_code);
+
+    // Epochs in the middle of every block
+    env.fe.noise_sigma = 0.0;
+    grid = 1024 * (env.fe.core_time / 1024 + 2) + 512;
+    signal = make_signal(code, MOD_BPSK, L5ChipRate, 0.0, 0.0, 0.0, 50.0, grid);
+    signal.amplitude = real'(Level);
+    signal.phase_at_zero = 0.0;
+    signal.chips_at_zero += 0.125;
+    signal.secondary = sent;
+    env.fe.signals.push_back(signal);
+    while (env.fe.core_time < grid + 200) @(posedge env.fe_vif.clk);
+    env.track(channel, DescZeroIf, signal, 9, 2, 4, 1, 0, 0, 0, start);
+
+    // The restart comes at the epoch of the block in which the SYNC is pushed, so the
+    // secondary index there is made 0 before that block starts
+    restart_block = env.fe.core_time / 1024 + 3;
+    if (restart_block < start + 2) restart_block = start + 2;
+    signal.secondary_offset = 0;
+    signal.secondary_offset = (Length - signal.secondary_index_at_epoch(
+        env.fe.time_of(1024 * restart_block + 512))) % Length;
+    while (env.fe.core_time < 1024 * restart_block + 100) @(posedge env.fe_vif.clk);
+    sync(channel, 60, Length, 1, 2, 0, 0, 0, ACK_OK, ack, "SYNC of the tied code");
+
+    wait_swaps(channel, 1, clocks_for(3, Period));
+    if (env.swaps.exists(channel) && env.swaps[channel].size() > 0 &&
+        index_at(signal, env.swaps[channel][0]) != 0)
+      $error("channel %0d: restart at %0d, where the generator's index is %0d, not the 0 the \
+stimulus was built for", channel, record_time(env.swaps[channel][0]),
+             index_at(signal, env.swaps[channel][0]));
+    wait_sync_record(channel, clocks_for(Length + 4, Period));
+    if (!env.syncs.exists(channel)) return;
+    result = env.syncs[channel][$];
+
+    // Each prompt is 16 x Level x 1,024, and 18 of 20 bits match at both delays
+    expected_peak = 18 * ((16 * Level * Period) >>> 8);
+    if ((record_beat(result, 2) & 64'h7ff) != 0 || ((record_beat(result, 2) >> 16) & 1) != 0)
+      $error("channel %0d: tied SYNC gives delay %0d polarity %0d, delay 0 polarity 0 expected",
+             channel, record_beat(result, 2) & 64'h7ff, (record_beat(result, 2) >> 16) & 1);
+    if ((record_beat(result, 3) & 64'hffff_ffff) != 64'(expected_peak) ||
+        (record_beat(result, 4) & 64'hffff_ffff) != 64'(expected_peak))
+      $error("channel %0d: tied SYNC gives peak %0d second %0d, both %0d expected", channel,
+             record_beat(result, 3) & 64'hffff_ffff, record_beat(result, 4) & 64'hffff_ffff,
+             expected_peak);
+
+    wait_wiped_dumps(channel, 2, clocks_for(2 * Length + 8, Period));
+    check_sync_truth(channel, signal, Length, 1, 0, 1, 2, Period);
+  endtask
+endclass
+
 // Returns the sync test of that name that the package does not list, or null
 function automatic ppy_tb_test make_sync_test(string name, ppy_tb_env env);
   ppy_tb_test_sync_real sync_real;
   ppy_tb_test_sync_l1c_full sync_l1c_full;
+  ppy_tb_test_sync_tie sync_tie;
   case (name)
+    "sync_tie": begin
+      sync_tie = new(env);
+      return sync_tie;
+    end
     "sync_l5q_real": begin
       sync_real = new(env, 20, 40, 1);
       return sync_real;
