@@ -13,20 +13,18 @@ package ppy_model_pkg;
   localparam longint unsigned TIME_SLACK = 64;
 
   // Command checks against a swap of channel c in block b. Clock 0 takes the block's last
-  // sample, and a commit from clock 19 + 136 c on sees the swap. The ACK is taken at least two
-  // clocks after the commit.
+  // sample, and a commit from clock 19 + 136 c on sees the swap. The ACK is taken 2 to 23
+  // clocks after the commit and carries the time of the sample taken in that clock or the
+  // next one taken. The take of a sample moves against its fe_clk edge by at most two clocks
+  // from one sample to the next.
   localparam int SWAP_SEEN_BASE_CLOCKS = 19;
   localparam int SLOT_CLOCKS = 136;
   localparam int ACK_DELAY_MIN_CLOCKS = 2;
-
-  // The take of a sample moves against its fe_clk edge by at most two clocks from one sample
-  // to the next. The interface specification gives no upper bound on the ACK's wait after
-  // the commit, so this one comes from the microarchitecture: the ACK former takes one
-  // acknowledgment every second clock round robin over three inputs and waits for the record
-  // FIFO grant among six sources. It holds only while the record path has room, so no bound is
-  // used for an ACK near a time when the ring was full.
   localparam int INGRESS_SPREAD_CLOCKS = 2;
-  localparam int ACK_DELAY_MAX_CLOCKS = 20;
+
+  // The upper bound holds only while no OVERFLOW record waits, so it is not used for an ACK
+  // near a time when the ring was full.
+  localparam int ACK_DELAY_MAX_CLOCKS = 23;
   localparam real CORE_PERIOD_NS = 1.0e3 / 409.2;
 
   // Register addresses
@@ -1551,8 +1549,8 @@ pending, BUSY expected", cmd.id, index));
     endfunction
 
     // A command acknowledged at t_ack was committed before a swap of this channel in block b
-    // could be seen. Sample t_ack entered the core after the ACK clock, which is at least two
-    // clocks after the commit.
+    // could be seen. Sample t_ack entered the core in the ACK clock or later, and the ACK clock
+    // is at least two clocks after the commit.
     function bit swap_surely_unseen(longint unsigned b, longint unsigned t_ack);
       longint unsigned last = BLOCK * b + BLOCK - 1;
       longint clocks;
@@ -1560,12 +1558,12 @@ pending, BUSY expected", cmd.id, index));
       if (t_ack <= last) return 1'b1;
       clocks = store.clocks_between(last, t_ack, known);
       if (!known) return 1'b0;
-      return clocks + INGRESS_SPREAD_CLOCKS <=
+      return clocks + INGRESS_SPREAD_CLOCKS <
           SWAP_SEEN_BASE_CLOCKS + SLOT_CLOCKS * index + ACK_DELAY_MIN_CLOCKS;
     endfunction
 
     // A command acknowledged at t_ack was committed after a swap of this channel in block b was
-    // seen. Sample t_ack - 1 entered the core by the ACK clock.
+    // seen. Sample t_ack - 1 entered the core before the ACK clock.
     function bit swap_surely_seen(longint unsigned b, longint unsigned t_ack);
       longint unsigned last = BLOCK * b + BLOCK - 1;
       longint clocks;
@@ -1574,7 +1572,7 @@ pending, BUSY expected", cmd.id, index));
       if (store.ring_full_between(BLOCK * b, t_ack)) return 1'b0;
       clocks = store.clocks_between(last, t_ack - 1, known);
       if (!known) return t_ack >= BLOCK * (b + 2);
-      return clocks - INGRESS_SPREAD_CLOCKS - ACK_DELAY_MAX_CLOCKS >=
+      return clocks + 1 - INGRESS_SPREAD_CLOCKS - ACK_DELAY_MAX_CLOCKS >=
           SWAP_SEEN_BASE_CLOCKS + SLOT_CLOCKS * index;
     endfunction
 

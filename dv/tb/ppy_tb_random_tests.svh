@@ -1187,12 +1187,14 @@ class ppy_tb_test_random extends ppy_tb_search_test;
   // Firmware stops reading until the ring is full and holds it there for about one block, which
   // the 64-record FIFO absorbs. With +drop_blocks the hold lasts that many blocks longer, so
   // channel, SYNC and ACQ records are dropped. No command is pushed from the time every earlier
-  // one has its ACK until the hold ends, because the model needs every acknowledgment.
+  // one has its ACK until the record FIFO takes records again, because the model needs every
+  // acknowledgment.
   local task automatic ring_full();
     bit [31:0] done_count;
     longint unsigned limit;
     bit full = 0;
     bit dropping = 0;
+    int unsigned overflows_before = overflow_records();
     if (drop_blocks > 0) begin
       env.push_lock.get(1);
       all_acknowledged(env.cycle + 40 * 10240, dropping);
@@ -1217,10 +1219,23 @@ class ppy_tb_test_random extends ppy_tb_search_test;
       if (dropping) env.core_cycles(10240 * drop_blocks);
     end
     paused = 0;
-    if (dropping) env.push_lock.put(1);
+
+    // The record FIFO is still full when the reader resumes, so pushes wait until the OVERFLOW
+    // record shows that it took records again, or a few blocks when nothing was dropped
+    if (dropping) begin
+      longint unsigned settle = env.cycle + 3 * 10240;
+      while (overflow_records() == overflows_before && env.cycle < settle && !resetting)
+        env.core_cycles(500);
+      env.core_cycles(10240);
+      env.push_lock.put(1);
+    end
     $display("random: reader paused until the ring %s%s", full ? "was full" : "timed out",
              dropping ? $sformatf(", then %0d blocks more", drop_blocks) : "");
   endtask
+
+  local function int unsigned overflow_records();
+    return env.type_count.exists(REC_OVERFLOW) ? env.type_count[REC_OVERFLOW] : 0;
+  endfunction
 
   // Every pushed command has its ACK and no capture waits to end, or the limit passed
   local task automatic all_acknowledged(longint unsigned limit, output bit done);
