@@ -56,7 +56,8 @@ EXCLUDED = [
     ("sync_cg", "length_k_outcome", ("*", "illegal", "{accepted,result,wiped}"),
      "a SYNC with K of 0 is BAD_CODE"),
     ("search_cg", "mode_fold_spc", ("sideband", "*", "{spc[0],spc[1]}"),
-     "sideband mode needs spc 4, so an ACQ at spc 1 or 2 is BAD_SEARCH and is not sampled"),
+     "sideband mode needs spc 4 (bin spc[2]), so an ACQ at spc 1 or 2 is BAD_SEARCH and is "
+     "not sampled"),
 ]
 
 
@@ -69,10 +70,15 @@ def expand(pattern):
     return [head + choice + tail for choice in choices.split(",")]
 
 
+def one_match(value, glob):
+    """Bin names carry brackets (k[0]), so only * is a wildcard."""
+    return fnmatch.fnmatchcase(value, glob.replace("[", "[[]")) if "*" in glob else value == glob
+
+
 def matches(patterns, components):
     if len(patterns) != len(components):
         return False
-    return all(any(fnmatch.fnmatchcase(value, glob) for glob in expand(pattern))
+    return all(any(one_match(value, glob) for glob in expand(pattern))
                for pattern, value in zip(patterns, components))
 
 
