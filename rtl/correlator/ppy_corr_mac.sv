@@ -1,10 +1,12 @@
 // Tap multiply and group adder trees
 //
-// Each tap flips the sign of the wiped samples where its replica bit is 1.
-// The eight products are summed twice, once over the samples before the
-// group's code epoch and once over the samples from it on, and the two sums
-// are added for the whole group. The trees take two pipeline stages, and the
-// second runs every clock because only valid groups are ever accumulated.
+// A tap adds (1 - 2e) x over the group, where x is the wiped value and e its
+// negate bit xor the replica bit. We write that as W - 2M, with W the plain
+// sum of the group (shared by all taps) and M the sum of the values whose e
+// is 1, so each tap only needs a masked sum and no negation. The part before
+// the group's code epoch is formed the same way from the leading samples, and
+// the part from the epoch on is the difference. The first stage adds the
+// masked pairs into halves and the second finishes the sums.
 module ppy_corr_mac
   import ppy_pkg::*;
   import ppy_corr_pkg::*;
@@ -14,6 +16,8 @@ module ppy_corr_mac
     input logic                                                     sum_valid,
     input logic signed [SAMPLES_PER_WORD-1:0][         WIPED_W-1:0] wiped_i,
     input logic signed [SAMPLES_PER_WORD-1:0][         WIPED_W-1:0] wiped_q,
+    input logic        [SAMPLES_PER_WORD-1:0]                       negate_i,
+    input logic        [SAMPLES_PER_WORD-1:0]                       negate_q,
     input logic        [        NUM_TAPS-1:0][SAMPLES_PER_WORD-1:0] tap_bits,
     input logic        [SAMPLES_PER_WORD-1:0]                       after_epoch,
 
@@ -21,56 +25,94 @@ module ppy_corr_mac
 );
 
   localparam int PAIRS = SAMPLES_PER_WORD / 2;
-  localparam int PAIR_W = WIPED_W + 2;
+  localparam int PAIR_W = WIPED_W + 1;
+  localparam int HALF_W = WIPED_W + 2;
 
-  logic [NUM_TAPS-1:0][1:0][PAIRS-1:0][PAIR_W-1:0] leading_pairs;
-  logic [NUM_TAPS-1:0][1:0][PAIRS-1:0][PAIR_W-1:0] trailing_pairs;
+  // Sum of a pair with each value kept where its mask bit is set
+  function automatic logic signed [PAIR_W-1:0] masked_pair(logic signed [WIPED_W-1:0] low,
+                                                           logic signed [WIPED_W-1:0] high,
+                                                           logic signed [PAIR_W-1:0] both,
+                                                           logic [1:0] keep);
+    case (keep)
+      2'b00:   return '0;
+      2'b01:   return PAIR_W'(low);
+      2'b10:   return PAIR_W'(high);
+      default: return both;
+    endcase
+  endfunction
 
-  // Sign flip and first tree level
+  // Halves of the plain and masked sums, whole group and leading samples
+  logic [1:0][1:0][HALF_W-1:0] whole_halves;
+  logic [1:0][1:0][HALF_W-1:0] whole_leading_halves;
+  logic [NUM_TAPS-1:0][1:0][1:0][HALF_W-1:0] masked_halves;
+  logic [NUM_TAPS-1:0][1:0][1:0][HALF_W-1:0] masked_leading_halves;
+
   always_ff @(posedge core_clk) begin
     if (sum_valid) begin
-      for (int tap = 0; tap < NUM_TAPS; tap++) begin
-        for (int part = 0; part < 2; part++) begin
-          logic signed [SAMPLES_PER_WORD-1:0][PAIR_W-1:0] product;
-          for (int n = 0; n < SAMPLES_PER_WORD; n++) begin
-            logic signed [PAIR_W-1:0] value;
-            value = (part == 0) ? PAIR_W'($signed(wiped_i[n])) : PAIR_W'($signed(wiped_q[n]));
-            product[n] = tap_bits[tap][n] ? -value : value;
-          end
+      for (int part = 0; part < 2; part++) begin
+        logic signed [SAMPLES_PER_WORD-1:0][WIPED_W-1:0] value;
+        logic [SAMPLES_PER_WORD-1:0] negate;
+        logic signed [PAIRS-1:0][PAIR_W-1:0] pair_sum;
+        logic signed [PAIRS-1:0][PAIR_W-1:0] leading;
+
+        value  = (part == 0) ? wiped_i : wiped_q;
+        negate = (part == 0) ? negate_i : negate_q;
+
+        for (int pair = 0; pair < PAIRS; pair++) begin
+          pair_sum[pair] = PAIR_W'($signed(value[2*pair])) + PAIR_W'($signed(value[2*pair+1]));
+          leading[pair] = masked_pair(value[2*pair], value[2*pair+1], pair_sum[pair],
+                                      ~after_epoch[2*pair+:2]);
+        end
+        for (int half = 0; half < 2; half++) begin
+          whole_halves[part][half] <= HALF_W'($signed(pair_sum[2*half])) +
+              HALF_W'($signed(pair_sum[2*half+1]));
+          whole_leading_halves[part][half] <= HALF_W'($signed(leading[2*half])) +
+              HALF_W'($signed(leading[2*half+1]));
+        end
+
+        for (int tap = 0; tap < NUM_TAPS; tap++) begin
+          logic [SAMPLES_PER_WORD-1:0] flip;
+          logic signed [PAIRS-1:0][PAIR_W-1:0] masked;
+          logic signed [PAIRS-1:0][PAIR_W-1:0] masked_leading;
+          flip = tap_bits[tap] ^ negate;
           for (int pair = 0; pair < PAIRS; pair++) begin
-            logic signed [PAIR_W-1:0] low;
-            logic signed [PAIR_W-1:0] high;
-            low  = $signed(product[2*pair]);
-            high = $signed(product[2*pair+1]);
-            leading_pairs[tap][part][pair] <= (after_epoch[2*pair] ? '0 : low) +
-                (after_epoch[2*pair+1] ? '0 : high);
-            trailing_pairs[tap][part][pair] <= (after_epoch[2*pair] ? low : '0) +
-                (after_epoch[2*pair+1] ? high : '0);
+            masked[pair] = masked_pair(value[2*pair], value[2*pair+1], pair_sum[pair],
+                                       flip[2*pair+:2]);
+            masked_leading[pair] = masked_pair(value[2*pair], value[2*pair+1], pair_sum[pair],
+                                               flip[2*pair+:2] & ~after_epoch[2*pair+:2]);
+          end
+          for (int half = 0; half < 2; half++) begin
+            masked_halves[tap][part][half] <=
+                HALF_W'($signed(masked[2*half])) + HALF_W'($signed(masked[2*half+1]));
+            masked_leading_halves[tap][part][half] <=
+                HALF_W'($signed(masked_leading[2*half])) +
+                HALF_W'($signed(masked_leading[2*half+1]));
           end
         end
       end
     end
   end
 
-  // Remaining levels and the group total
-  function automatic logic signed [GROUP_SUM_W-1:0] pair_tree(logic [PAIRS-1:0][PAIR_W-1:0] pairs);
-    logic signed [GROUP_SUM_W-1:0] low;
-    logic signed [GROUP_SUM_W-1:0] high;
-    low  = GROUP_SUM_W'($signed(pairs[0])) + GROUP_SUM_W'($signed(pairs[1]));
-    high = GROUP_SUM_W'($signed(pairs[2])) + GROUP_SUM_W'($signed(pairs[3]));
-    return low + high;
+  // Group sums as W - 2M. Every sum fits GROUP_SUM_W bits, so the adds can
+  // wrap at that width.
+  function automatic logic signed [GROUP_SUM_W-1:0] halves_sum(logic [1:0][HALF_W-1:0] halves);
+    return GROUP_SUM_W'($signed(halves[0])) + GROUP_SUM_W'($signed(halves[1]));
   endfunction
 
   always_ff @(posedge core_clk) begin
-    for (int tap = 0; tap < NUM_TAPS; tap++) begin
-      for (int part = 0; part < 2; part++) begin
+    for (int part = 0; part < 2; part++) begin
+      logic signed [GROUP_SUM_W-1:0] whole;
+      logic signed [GROUP_SUM_W-1:0] whole_leading;
+      whole = halves_sum(whole_halves[part]);
+      whole_leading = halves_sum(whole_leading_halves[part]);
+      for (int tap = 0; tap < NUM_TAPS; tap++) begin
+        logic signed [GROUP_SUM_W-1:0] total;
         logic signed [GROUP_SUM_W-1:0] leading;
-        logic signed [GROUP_SUM_W-1:0] trailing;
-        leading  = pair_tree(leading_pairs[tap][part]);
-        trailing = pair_tree(trailing_pairs[tap][part]);
+        total = whole - (halves_sum(masked_halves[tap][part]) << 1);
+        leading = whole_leading - (halves_sum(masked_leading_halves[tap][part]) << 1);
+        group_sums[tap][part].total <= total;
         group_sums[tap][part].leading <= leading;
-        group_sums[tap][part].trailing <= trailing;
-        group_sums[tap][part].total <= leading + trailing;
+        group_sums[tap][part].trailing <= total - leading;
       end
     end
   end

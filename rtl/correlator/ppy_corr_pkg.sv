@@ -40,7 +40,7 @@ package ppy_corr_pkg;
   localparam int ADVANCE_W = 3;
   localparam int TABLE_INDEX_W = TRIG_INDEX_W;
   localparam int WIPED_W = 10;
-  localparam int GROUP_SUM_W = 14;
+  localparam int GROUP_SUM_W = 13;
   localparam int SCOUT_W = CODE_FRAC_W + 11;
   localparam int SCOUT_REACH_CHIPS = 512;
 

@@ -246,6 +246,8 @@ module ppy_correlator
   logic [CYCLE_W-1:0] end_cycles;
   logic signed [SAMPLES_PER_WORD-1:0][WIPED_W-1:0] wiped_i;
   logic signed [SAMPLES_PER_WORD-1:0][WIPED_W-1:0] wiped_q;
+  logic [SAMPLES_PER_WORD-1:0] negate_i;
+  logic [SAMPLES_PER_WORD-1:0] negate_q;
 
   ppy_corr_carrier_nco u_carrier_nco (
       .core_clk   (core_clk),
@@ -263,7 +265,9 @@ module ppy_correlator
       .sample_word(ingress_corr_read_data),
       .phase_index(phase_index),
       .wiped_i    (wiped_i),
-      .wiped_q    (wiped_q)
+      .wiped_q    (wiped_q),
+      .negate_i   (negate_i),
+      .negate_q   (negate_q)
   );
 
   // Replica window and taps. Spacings change at the swap epoch sample.
@@ -331,6 +335,8 @@ module ppy_correlator
       .sum_valid  (sign_valid),
       .wiped_i    (wiped_i),
       .wiped_q    (wiped_q),
+      .negate_i   (negate_i),
+      .negate_q   (negate_q),
       .tap_bits   (tap_bits),
       .after_epoch(after_epoch),
       .group_sums (group_sums)
