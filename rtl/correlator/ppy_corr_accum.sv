@@ -14,8 +14,10 @@ module ppy_corr_accum
     input logic core_rst_n,
 
     input logic load,
-    // The slot struct is shared by all stages and this one reads part of it.
+    // The context and slot structs are shared by all stages and this one
+    // reads part of them.
     // verilator lint_off UNUSEDSIGNAL
+    input corr_ctx_t   start_state,
     input slot_setup_t params,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -81,36 +83,51 @@ module ppy_corr_accum
   assign emit_prompt = params.run && has_epoch && opened;
   assign swap_applied = params.run && swap_here;
 
-  // Sums
+  // Sums. One adder per sum serves both cases: a closing group adds its
+  // leading part for the dump and restarts from the trailing part, any other
+  // group adds its total.
+  complex_sum_t [NUM_TAPS-1:0] sums_added;
+  logic signed  [   ACC_W-1:0] prompt_added;
+
+  always_comb begin
+    for (int tap = 0; tap < NUM_TAPS; tap++) begin
+      sums_added[tap].i = sums[tap].i + ACC_W'(close ? group_sums[tap][0].leading :
+                                                       group_sums[tap][0].total);
+      sums_added[tap].q = sums[tap].q + ACC_W'(close ? group_sums[tap][1].leading :
+                                                       group_sums[tap][1].total);
+    end
+    prompt_added = period_prompt + ACC_W'(has_epoch ? group_sums[TAP_P][PROMPT_I].leading :
+                                                      group_sums[TAP_P][PROMPT_I].total);
+  end
+
   always_ff @(posedge core_clk) begin
     if (load) begin
-      sums <= params.state.sums;
-      period_prompt <= params.state.period_prompt;
+      sums <= start_state.sums;
+      period_prompt <= start_state.period_prompt;
     end else if (group_valid) begin
       for (int tap = 0; tap < NUM_TAPS; tap++) begin
         if (close) begin
           sums[tap].i <= ACC_W'(group_sums[tap][0].trailing);
           sums[tap].q <= ACC_W'(group_sums[tap][1].trailing);
         end else if (opened) begin
-          sums[tap].i <= sums[tap].i + ACC_W'(group_sums[tap][0].total);
-          sums[tap].q <= sums[tap].q + ACC_W'(group_sums[tap][1].total);
+          sums[tap] <= sums_added[tap];
         end
       end
       if (has_epoch) period_prompt <= ACC_W'(group_sums[TAP_P][PROMPT_I].trailing);
-      else if (opened) period_prompt <= period_prompt + ACC_W'(group_sums[TAP_P][PROMPT_I].total);
+      else if (opened) period_prompt <= prompt_added;
     end
   end
 
   // Period, interval and generation state
   always_ff @(posedge core_clk) begin
     if (load) begin
-      generation <= params.state.generation;
-      period_count <= params.state.period_count;
-      opened <= params.state.opened;
+      generation <= start_state.generation;
+      period_count <= start_state.period_count;
+      opened <= start_state.opened;
       swapped <= 1'b0;
-      gap_pending <= params.state.gap_pending;
-      first_of_gen <= params.state.first_of_gen;
-      first_of_task <= params.state.first_of_task;
+      gap_pending <= start_state.gap_pending;
+      first_of_gen <= start_state.first_of_gen;
+      first_of_task <= start_state.first_of_task;
     end else if (has_epoch) begin
       opened <= 1'b1;
       period_count <= close ? '0 : period_count + 1'b1;
@@ -132,10 +149,7 @@ module ppy_corr_accum
 
   always_comb begin
     dump_next = '0;
-    for (int tap = 0; tap < NUM_TAPS; tap++) begin
-      dump_next.sums[tap].i = sums[tap].i + ACC_W'(group_sums[tap][0].leading);
-      dump_next.sums[tap].q = sums[tap].q + ACC_W'(group_sums[tap][1].leading);
-    end
+    dump_next.sums = sums_added;
 
     // An epoch on the block's first sample closes an interval whose last
     // sample used the previous block's words.
@@ -184,7 +198,7 @@ module ppy_corr_accum
 
   always_ff @(posedge core_clk) begin
     if (emit_prompt) begin
-      corr_sync_prompt.prompt_i <= period_prompt + ACC_W'(group_sums[TAP_P][PROMPT_I].leading);
+      corr_sync_prompt.prompt_i <= prompt_added;
       corr_sync_prompt.epoch_time <= dump_next.epoch_time;
       corr_sync_prompt.generation <= generation;
       corr_sync_prompt.task_id <= params.state.task_id;

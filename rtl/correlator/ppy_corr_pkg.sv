@@ -87,6 +87,7 @@ package ppy_corr_pkg;
     logic [FREQ_W-1:0]         carrier_freq;
     block_index_t              block;
     channel_t                  channel;
+    logic                      start;
     logic                      run;
   } slot_setup_t;
 

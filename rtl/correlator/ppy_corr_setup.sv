@@ -69,23 +69,23 @@ module ppy_corr_setup
   assign slot_in_scout = slot_valid && slot_time > SCOUT_INIT_TIME && slot_time <= SCOUT_LAST_TIME;
   assign slot_at_decide = slot_valid && slot_time == DECIDE_TIME;
 
-  // Reads at slot time 0; the busy window lasts until the swap report is out
+  // The manager is read at slot time 0 and the busy window lasts until the
+  // swap report is out. The context is read a clock later, so that its word
+  // is used straight from the RAM at the load and needs no register of its own.
   assign corr_mgr_slot_read = slot_first;
   assign corr_mgr_slot_channel = slot_channel;
   assign corr_mgr_slot_busy = slot_busy;
   assign corr_mgr_slot_busy_channel = slot_channel;
-  assign ctx_read_en = corr_mgr_slot_read;
+  assign ctx_read_en = slot_at_capture;
   assign ctx_read_addr = CTX_ADDR_W'(slot_channel);
 
-  // Captured reads
+  // Captured manager read
   chan_slot_t slot_q;
-  corr_ctx_t  ctx_q;
   channel_t   channel_q;
 
   always_ff @(posedge core_clk) begin
     if (slot_at_capture) begin
       slot_q <= mgr_corr_slot;
-      ctx_q <= ctx_read_data;
       channel_q <= slot_channel;
     end
   end
@@ -114,7 +114,7 @@ module ppy_corr_setup
     init_state.first_of_gen = 1'b1;
     init_state.first_of_task = 1'b1;
 
-    state_now = init_now ? init_state : ctx_q;
+    state_now = init_now ? init_state : ctx_read_data;
     state_now.gap_pending = state_now.gap_pending || block_gap;
   end
 
@@ -222,6 +222,7 @@ module ppy_corr_setup
   always_ff @(posedge core_clk) begin
     if (slot_at_load) begin
       setup.run <= run_now;
+      setup.start <= init_now;
       setup.channel <= channel_q;
       setup.block <= block_index;
       setup.carrier_freq <= slot_q.carrier_freq;

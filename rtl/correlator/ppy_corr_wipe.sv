@@ -41,7 +41,9 @@ module ppy_corr_wipe
   function automatic logic signed [WIPED_W-1:0] add_or_subtract(logic [PRODUCT_W-1:0] first,
                                                                 logic [PRODUCT_W-1:0] second,
                                                                 logic subtract);
+    // verilator lint_off UNUSEDSIGNAL
     logic [WIPED_W:0] sum;
+    // verilator lint_on UNUSEDSIGNAL
     sum = {(WIPED_W - PRODUCT_W)'(0), first, 1'b1} +
         {WIPED_W'(second) ^ {WIPED_W{subtract}}, subtract};
     return sum[WIPED_W:1];

@@ -98,7 +98,10 @@ module ppy_correlator
       .corr_host_block_clocks  (corr_host_block_clocks)
   );
 
-  // Context store
+  // Context store. The setup reads a channel's word at slot time 1, and the
+  // accumulators read it again for the sums just before the first group, so
+  // the sums do not travel through the setup and datapath registers.
+  logic                       sums_read;
   logic                       ctx_read_en;
   logic      [CTX_ADDR_W-1:0] ctx_read_addr;
   corr_ctx_t                  ctx_read_data;
@@ -113,7 +116,7 @@ module ppy_correlator
       .write_en  (ctx_write_en),
       .write_addr(CTX_ADDR_W'(params.channel)),
       .write_data(ctx_write_data),
-      .read_en   (ctx_read_en),
+      .read_en   (ctx_read_en || sums_read),
       .read_addr (ctx_read_addr),
       .read_data (ctx_read_data)
   );
@@ -349,12 +352,24 @@ module ppy_correlator
   logic       [GROUP_POS_W-1:0] epoch_position;
   accum_end_t                   accum_end;
 
+  assign sums_read  = slot_valid && slot_time == SLOT_TIME_W'(DATA_CLOCK - 1);
   assign accum_load = slot_valid && slot_time == SLOT_TIME_W'(DATA_CLOCK);
+
+  // Channel state at the first group, from the setup of this slot, which
+  // holds until the next slot's load
+  corr_ctx_t accum_start;
+
+  always_comb begin
+    accum_start = setup.state;
+    accum_start.sums = setup.start ? '0 : ctx_read_data.sums;
+    accum_start.period_prompt = setup.start ? '0 : ctx_read_data.period_prompt;
+  end
 
   ppy_corr_accum u_accum (
       .core_clk              (core_clk),
       .core_rst_n            (core_rst_n),
       .load                  (accum_load),
+      .start_state           (accum_start),
       .params                (params),
       .group_valid           (accum_valid),
       .group_index           (accum_group),
