@@ -35,6 +35,9 @@ module ppy_corr_carrier_nco
   logic [        PHASE_W:0]              phase_sum;
   logic [      CYCLE_W-1:0]              cycle_step;
 
+  // The steps stay in the setup until our last group
+  assign steps = setup.carrier_steps;
+
   // Upper word of the sign-extended 8 x freq
   assign cycle_step = {{(CYCLE_W - 3) {steps[1][PHASE_W-1]}}, steps[1][PHASE_W-1-:3]};
   assign phase_sum  = {1'b0, base_phase} + {1'b0, steps[8]};
@@ -58,7 +61,6 @@ module ppy_corr_carrier_nco
 
   always_ff @(posedge core_clk) begin
     if (load) begin
-      steps <= setup.carrier_steps;
       base_phase <= setup.state.carrier_phase;
       cycles <= setup.state.cycle_count;
     end else begin

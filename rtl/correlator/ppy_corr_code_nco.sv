@@ -35,7 +35,7 @@ module ppy_corr_code_nco
   localparam logic [GROUP_INDEX_W-1:0] LAST_DATA_GROUP = GROUP_INDEX_W'(DATA_GROUPS - 1);
   localparam logic [MASK33_W:0] MASK_PERIOD = (MASK33_W + 1)'(33);
 
-  // Slot constants
+  // Slot constants. The steps stay in the setup until our last group.
   logic [8:1][STEP_W-1:0] steps;
   logic [CHIP_W-1:0] code_len;
   logic [SEC_LEN_W-1:0] shadow_sec_len;
@@ -49,7 +49,6 @@ module ppy_corr_code_nco
 
   always_ff @(posedge core_clk) begin
     if (load) begin
-      steps <= setup.code_steps;
       code_len <= setup.active.code.code_len;
       shadow_sec_len <= setup.shadow.code.sec_len;
       shadow_wipe <= setup.shadow.code.sec_wipe;
@@ -61,6 +60,8 @@ module ppy_corr_code_nco
       advance_high <= setup.advance_high;
     end
   end
+
+  assign steps = setup.code_steps;
 
   function automatic logic [MASK33_W-1:0] mask_add(logic [MASK33_W-1:0] mask,
                                                    logic [ADVANCE_W-1:0] advance);

@@ -35,6 +35,11 @@ package ppy_corr_pkg;
   localparam int WINDOW_CENTRE = TAP_LOOKAHEAD_GROUPS * SAMPLES_PER_WORD;
   localparam int HISTORY_W = MAX_SPACING;
 
+  // The NCOs read their steps from the setup until their last group, so the
+  // next slot writes its steps in the three clocks after that
+  localparam int CODE_STEPS_CLOCK = CODE_LOAD_CLOCK + GENERATED_GROUPS + 1 - SLOT_CLOCKS;
+  localparam int CARRIER_STEPS_CLOCK = CARRIER_LOAD_CLOCK + DATA_GROUPS + 2 - SLOT_CLOCKS;
+
   // Arithmetic widths
   localparam int STEP_W = CODE_FRAC_W + 3;
   localparam int ADVANCE_W = 3;

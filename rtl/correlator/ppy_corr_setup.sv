@@ -123,31 +123,37 @@ module ppy_corr_setup
     else if (slot_at_load) running[channel_index] <= run_now;
   end
 
-  // NCO steps n x word for the eight samples of a group, one add each
-  logic [8:1][PHASE_W-1:0] carrier_steps;
-  logic [8:1][ STEP_W-1:0] code_steps;
+  // NCO steps n x word for the eight samples of a group. The NCOs read them
+  // from the setup until their slot ends, so each slot builds its own only
+  // after the previous slot's NCO is done, with one adder over three clocks.
+  logic [2:0] code_step_at;
+  logic [2:0] carrier_step_at;
+  logic [ STEP_W-1:0] rate;
+  logic [ STEP_W-1:0] code_multiple;
+  logic [PHASE_W-1:0] freq;
+  logic [PHASE_W-1:0] carrier_multiple;
 
   always_comb begin
-    logic [PHASE_W-1:0] freq;
-    logic [ STEP_W-1:0] rate;
-    freq = slot_q.carrier_freq;
-    rate = STEP_W'(slot_q.code_rate);
-    carrier_steps[1] = freq;
-    carrier_steps[2] = freq << 1;
-    carrier_steps[3] = freq + (freq << 1);
-    carrier_steps[4] = freq << 2;
-    carrier_steps[5] = freq + (freq << 2);
-    carrier_steps[6] = (freq << 1) + (freq << 2);
-    carrier_steps[7] = (freq << 3) - freq;
-    carrier_steps[8] = freq << 3;
-    code_steps[1] = rate;
-    code_steps[2] = rate << 1;
-    code_steps[3] = rate + (rate << 1);
-    code_steps[4] = rate << 2;
-    code_steps[5] = rate + (rate << 2);
-    code_steps[6] = (rate << 1) + (rate << 2);
-    code_steps[7] = (rate << 3) - rate;
-    code_steps[8] = rate << 3;
+    for (int k = 0; k < 3; k++) begin
+      code_step_at[k] = slot_valid && slot_time == SLOT_TIME_W'(CODE_STEPS_CLOCK + k);
+      carrier_step_at[k] = slot_valid && slot_time == SLOT_TIME_W'(CARRIER_STEPS_CLOCK + k);
+    end
+  end
+
+  // 3 = 1 + 2, 5 = 3 + 2, 7 = 5 + 2
+  always_comb begin
+    logic [ STEP_W-1:0] code_base;
+    logic [PHASE_W-1:0] carrier_base;
+    rate = STEP_W'(setup.code_rate);
+    freq = setup.carrier_freq;
+    if (code_step_at[0]) code_base = rate;
+    else if (code_step_at[1]) code_base = setup.code_steps[3];
+    else code_base = setup.code_steps[5];
+    if (carrier_step_at[0]) carrier_base = freq;
+    else if (carrier_step_at[1]) carrier_base = setup.carrier_steps[3];
+    else carrier_base = setup.carrier_steps[5];
+    code_multiple = code_base + (rate << 1);
+    carrier_multiple = carrier_base + (freq << 1);
   end
 
   // Epoch scout. The residual starts at frac - (len - chip) x 2^32 and takes
@@ -215,7 +221,10 @@ module ppy_corr_setup
   logic [CHIP_W:0] advance_wide;
   logic [CHIP_W:0] code_len_wide;
 
-  assign advance_wide  = (CHIP_W + 1)'(setup.code_steps[8][STEP_W-1-:ADVANCE_W]);
+  logic [  STEP_W-1:0] rate_times_eight;
+
+  assign rate_times_eight = STEP_W'(setup.code_rate) << 3;
+  assign advance_wide  = (CHIP_W + 1)'(rate_times_eight[STEP_W-1-:ADVANCE_W]);
   assign code_len_wide = {1'b0, setup.active.code.code_len};
 
   // Slot setup register
@@ -230,8 +239,6 @@ module ppy_corr_setup
       setup.active <= slot_q.active;
       setup.shadow <= slot_q.shadow;
       setup.state <= state_now;
-      setup.carrier_steps <= carrier_steps;
-      setup.code_steps <= code_steps;
       setup.swap_armed <= 1'b0;
       setup.swap <= 1'b0;
       setup.first_epoch_valid <= 1'b0;
@@ -241,11 +248,31 @@ module ppy_corr_setup
       setup.swap_armed <= setup.run && slot_q.shadow_pending &&
           (!slot_q.shadow_at_sec_epoch || sec_epoch);
       setup.sec_restart <= slot_q.shadow_sec_restart || slot_q.shadow_at_sec_epoch;
-      setup.advance_low <= setup.code_steps[8][STEP_W-1-:ADVANCE_W];
-      setup.advance_high <= setup.code_steps[8][STEP_W-1-:ADVANCE_W] + 1'b1;
+      setup.advance_low <= rate_times_eight[STEP_W-1-:ADVANCE_W];
+      setup.advance_high <= rate_times_eight[STEP_W-1-:ADVANCE_W] + 1'b1;
       setup.wrap_low <= $signed(advance_wide - code_len_wide);
       setup.wrap_high <= $signed(advance_wide + 1'b1 - code_len_wide);
     end
+    if (code_step_at[0]) begin
+      setup.code_steps[1] <= rate;
+      setup.code_steps[2] <= rate << 1;
+      setup.code_steps[3] <= code_multiple;
+      setup.code_steps[4] <= rate << 2;
+      setup.code_steps[6] <= code_multiple << 1;
+      setup.code_steps[8] <= rate << 3;
+    end
+    if (code_step_at[1]) setup.code_steps[5] <= code_multiple;
+    if (code_step_at[2]) setup.code_steps[7] <= code_multiple;
+    if (carrier_step_at[0]) begin
+      setup.carrier_steps[1] <= freq;
+      setup.carrier_steps[2] <= freq << 1;
+      setup.carrier_steps[3] <= carrier_multiple;
+      setup.carrier_steps[4] <= freq << 2;
+      setup.carrier_steps[6] <= carrier_multiple << 1;
+      setup.carrier_steps[8] <= freq << 3;
+    end
+    if (carrier_step_at[1]) setup.carrier_steps[5] <= carrier_multiple;
+    if (carrier_step_at[2]) setup.carrier_steps[7] <= carrier_multiple;
     if (slot_at_decide) begin
       setup.swap <= swap_now;
       setup.first_epoch_valid <= setup.run && first_epoch_valid;
