@@ -221,10 +221,11 @@ module ppy_corr_setup
   logic [CHIP_W:0] advance_wide;
   logic [CHIP_W:0] code_len_wide;
 
-  logic [  STEP_W-1:0] rate_times_eight;
+  logic [ADVANCE_W-1:0] advance;
 
-  assign rate_times_eight = STEP_W'(setup.code_rate) << 3;
-  assign advance_wide  = (CHIP_W + 1)'(rate_times_eight[STEP_W-1-:ADVANCE_W]);
+  // Whole chips of 8 x rate, the top bits of the eighth code step
+  assign advance = rate[STEP_W-4-:ADVANCE_W];
+  assign advance_wide  = (CHIP_W + 1)'(advance);
   assign code_len_wide = {1'b0, setup.active.code.code_len};
 
   // Slot setup register
@@ -248,8 +249,8 @@ module ppy_corr_setup
       setup.swap_armed <= setup.run && slot_q.shadow_pending &&
           (!slot_q.shadow_at_sec_epoch || sec_epoch);
       setup.sec_restart <= slot_q.shadow_sec_restart || slot_q.shadow_at_sec_epoch;
-      setup.advance_low <= rate_times_eight[STEP_W-1-:ADVANCE_W];
-      setup.advance_high <= rate_times_eight[STEP_W-1-:ADVANCE_W] + 1'b1;
+      setup.advance_low <= advance;
+      setup.advance_high <= advance + 1'b1;
       setup.wrap_low <= $signed(advance_wide - code_len_wide);
       setup.wrap_high <= $signed(advance_wide + 1'b1 - code_len_wide);
     end
