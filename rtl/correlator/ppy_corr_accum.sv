@@ -83,6 +83,11 @@ module ppy_corr_accum
   assign emit_prompt = params.run && has_epoch && opened;
   assign swap_applied = params.run && swap_here;
 
+  function automatic logic signed [ACC_W-1:0] add_group(logic signed [ACC_W-1:0] sum,
+                                                        logic signed [GROUP_SUM_W-1:0] part);
+    return ACC_W'(ripple_sum(RIPPLE_W'(sum), RIPPLE_W'(part), 1'b0));
+  endfunction
+
   // Sums. One adder per sum serves both cases: a closing group adds its
   // leading part for the dump and restarts from the trailing part, any other
   // group adds its total.
@@ -91,13 +96,13 @@ module ppy_corr_accum
 
   always_comb begin
     for (int tap = 0; tap < NUM_TAPS; tap++) begin
-      sums_added[tap].i = sums[tap].i + ACC_W'(close ? group_sums[tap][0].leading :
-                                                       group_sums[tap][0].total);
-      sums_added[tap].q = sums[tap].q + ACC_W'(close ? group_sums[tap][1].leading :
-                                                       group_sums[tap][1].total);
+      sums_added[tap].i = add_group(sums[tap].i, close ? group_sums[tap][0].leading :
+                                                         group_sums[tap][0].total);
+      sums_added[tap].q = add_group(sums[tap].q, close ? group_sums[tap][1].leading :
+                                                         group_sums[tap][1].total);
     end
-    prompt_added = period_prompt + ACC_W'(has_epoch ? group_sums[TAP_P][PROMPT_I].leading :
-                                                      group_sums[TAP_P][PROMPT_I].total);
+    prompt_added = add_group(period_prompt, has_epoch ? group_sums[TAP_P][PROMPT_I].leading :
+                                                        group_sums[TAP_P][PROMPT_I].total);
   end
 
   always_ff @(posedge core_clk) begin

@@ -72,13 +72,12 @@ module ppy_corr_carrier_nco
     end
   end
 
-  // Table index of each sample
+  // Table index of each sample, every clock like the wipe
   always_ff @(posedge core_clk) begin
-    if (base_valid) begin
-      phase_index[0] <= base_phase[PHASE_W-1-:TABLE_INDEX_W];
-      for (int n = 1; n < SAMPLES_PER_WORD; n++) begin
-        phase_index[n] <= TABLE_INDEX_W'((base_phase + steps[n]) >> (PHASE_W - TABLE_INDEX_W));
-      end
+    phase_index[0] <= base_phase[PHASE_W-1-:TABLE_INDEX_W];
+    for (int n = 1; n < SAMPLES_PER_WORD; n++) begin
+      phase_index[n] <= TABLE_INDEX_W'(ripple_sum(RIPPLE_W'(base_phase), RIPPLE_W'(steps[n]), 1'b0)
+                                       >> (PHASE_W - TABLE_INDEX_W));
     end
   end
 

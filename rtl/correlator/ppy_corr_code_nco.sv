@@ -206,7 +206,8 @@ module ppy_corr_code_nco
       s1_frac[0] <= base_frac[CODE_FRAC_W-1-:FRAC_TAP_W];
       for (int n = 1; n <= SAMPLES_PER_WORD; n++) begin
         logic [CODE_FRAC_W:0] sum;
-        sum = {1'b0, base_frac} + {1'b0, steps[n][CODE_FRAC_W-1:0]};
+        sum = (CODE_FRAC_W + 1)'(ripple_sum(RIPPLE_W'(base_frac),
+                                            RIPPLE_W'(steps[n][CODE_FRAC_W-1:0]), 1'b0));
         s1_advance[n] <= steps[n][STEP_W-1-:ADVANCE_W] + ADVANCE_W'(sum[CODE_FRAC_W]);
         if (n < SAMPLES_PER_WORD) s1_frac[n] <= sum[CODE_FRAC_W-1-:FRAC_TAP_W];
       end

@@ -14,7 +14,6 @@ module ppy_corr_mac
 (
     input logic core_clk,
 
-    input logic                                                     sum_valid,
     input logic signed [SAMPLES_PER_WORD-1:0][         WIPED_W-1:0] wiped_i,
     input logic signed [SAMPLES_PER_WORD-1:0][         WIPED_W-1:0] wiped_q,
     input logic        [SAMPLES_PER_WORD-1:0]                       negate_i,
@@ -41,7 +40,7 @@ module ppy_corr_mac
     endcase
   endfunction
 
-  // Shared values of the group
+  // Shared values of the group. Like the wipe, the stages load every clock.
   logic signed [1:0][SAMPLES_PER_WORD-1:0][WIPED_W-1:0] values;
   logic signed [1:0][PAIRS-1:0][PAIR_W-1:0] pair_sums;
   logic signed [1:0][GROUP_SUM_W-1:0] whole;
@@ -51,31 +50,29 @@ module ppy_corr_mac
   logic [SAMPLES_PER_WORD-1:0] leading_mask;
 
   always_ff @(posedge core_clk) begin
-    if (sum_valid) begin
-      for (int part = 0; part < 2; part++) begin
-        logic signed [SAMPLES_PER_WORD-1:0][WIPED_W-1:0] value;
-        logic signed [PAIRS-1:0][PAIR_W-1:0] pair_sum;
-        logic signed [GROUP_SUM_W-1:0] sum;
-        logic signed [GROUP_SUM_W-1:0] leading;
+    for (int part = 0; part < 2; part++) begin
+      logic signed [SAMPLES_PER_WORD-1:0][WIPED_W-1:0] value;
+      logic signed [PAIRS-1:0][PAIR_W-1:0] pair_sum;
+      logic signed [GROUP_SUM_W-1:0] sum;
+      logic signed [GROUP_SUM_W-1:0] leading;
 
-        value = (part == 0) ? wiped_i : wiped_q;
-        sum = '0;
-        leading = '0;
-        for (int pair = 0; pair < PAIRS; pair++) begin
-          pair_sum[pair] = PAIR_W'($signed(value[2*pair])) + PAIR_W'($signed(value[2*pair+1]));
-          sum = sum + GROUP_SUM_W'($signed(pair_sum[pair]));
-          leading = leading + masked_pair(value[2*pair], value[2*pair+1], pair_sum[pair],
-                                          ~after_epoch[2*pair+:2]);
-        end
-        values[part] <= value;
-        pair_sums[part] <= pair_sum;
-        whole[part] <= sum;
-        whole_leading[part] <= leading;
+      value = (part == 0) ? wiped_i : wiped_q;
+      sum = '0;
+      leading = '0;
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        pair_sum[pair] = PAIR_W'($signed(value[2*pair])) + PAIR_W'($signed(value[2*pair+1]));
+        sum = sum + GROUP_SUM_W'($signed(pair_sum[pair]));
+        leading = leading + masked_pair(value[2*pair], value[2*pair+1], pair_sum[pair],
+                                        ~after_epoch[2*pair+:2]);
       end
-      negates <= {negate_q, negate_i};
-      taps <= tap_bits;
-      leading_mask <= ~after_epoch;
+      values[part] <= value;
+      pair_sums[part] <= pair_sum;
+      whole[part] <= sum;
+      whole_leading[part] <= leading;
     end
+    negates <= {negate_q, negate_i};
+    taps <= tap_bits;
+    leading_mask <= ~after_epoch;
   end
 
   // Group sums as W - 2M. Every sum fits GROUP_SUM_W bits, so the adds can

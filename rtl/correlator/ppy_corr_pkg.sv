@@ -49,6 +49,24 @@ package ppy_corr_pkg;
   localparam int SCOUT_W = CODE_FRAC_W + 11;
   localparam int SCOUT_REACH_CHIPS = 512;
 
+  // Ripple-carry a + b + carry_in, for sums whose path has room for a carry
+  // chain. The flow maps every + to a Kogge-Stone adder, which costs about a
+  // third more cells at 32 bits. Callers widen the operands and keep the bits
+  // they need, and synthesis drops the rest.
+  localparam int RIPPLE_W = 36;
+
+  function automatic logic [RIPPLE_W-1:0] ripple_sum(logic [RIPPLE_W-1:0] a,
+                                                     logic [RIPPLE_W-1:0] b, logic carry_in);
+    logic [RIPPLE_W-1:0] sum;
+    logic carry;
+    carry = carry_in;
+    for (int k = 0; k < RIPPLE_W; k++) begin
+      sum[k] = a[k] ^ b[k] ^ carry;
+      carry  = (a[k] & b[k]) | (carry & (a[k] ^ b[k]));
+    end
+    return sum;
+  endfunction
+
   // Channel state kept between blocks, one RAM word per channel
   typedef struct packed {
     complex_sum_t [NUM_TAPS-1:0] sums;

@@ -44,26 +44,24 @@ module ppy_corr_replica
     end
   end
 
-  // Tap selection with each sample's own spacing
+  // Tap selection with each sample's own spacing, every clock like the wipe
   always_ff @(posedge core_clk) begin
-    if (select_valid) begin
-      for (int n = 0; n < SAMPLES_PER_WORD; n++) begin
-        int centre;
-        int early;
-        int very_early;
-        logic [SPACING_W-1:0] early_spacing;
-        logic [SPACING_W-1:0] very_early_spacing;
-        early_spacing = new_spacing[n] ? early_new : early_old;
-        very_early_spacing = new_spacing[n] ? very_early_new : very_early_old;
-        centre = WINDOW_CENTRE + n;
-        early = int'(early_spacing);
-        very_early = int'(very_early_spacing);
-        tap_bits[TAP_VE][n] <= window[centre+very_early];
-        tap_bits[TAP_E][n]  <= window[centre+early];
-        tap_bits[TAP_P][n]  <= window[centre];
-        tap_bits[TAP_L][n]  <= window[centre-early];
-        tap_bits[TAP_VL][n] <= window[centre-very_early];
-      end
+    for (int n = 0; n < SAMPLES_PER_WORD; n++) begin
+      int centre;
+      int early;
+      int very_early;
+      logic [SPACING_W-1:0] early_spacing;
+      logic [SPACING_W-1:0] very_early_spacing;
+      early_spacing = new_spacing[n] ? early_new : early_old;
+      very_early_spacing = new_spacing[n] ? very_early_new : very_early_old;
+      centre = WINDOW_CENTRE + n;
+      early = int'(early_spacing);
+      very_early = int'(very_early_spacing);
+      tap_bits[TAP_VE][n] <= window[centre+very_early];
+      tap_bits[TAP_E][n]  <= window[centre+early];
+      tap_bits[TAP_P][n]  <= window[centre];
+      tap_bits[TAP_L][n]  <= window[centre-early];
+      tap_bits[TAP_VL][n] <= window[centre-very_early];
     end
   end
 

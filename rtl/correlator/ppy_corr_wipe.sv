@@ -10,7 +10,6 @@ module ppy_corr_wipe
 (
     input logic core_clk,
 
-    input logic                                           wipe_valid,
     input logic [          WORD_W-1:0]                    sample_word,
     input logic [SAMPLES_PER_WORD-1:0][TABLE_INDEX_W-1:0] phase_index,
 
@@ -49,48 +48,48 @@ module ppy_corr_wipe
     return sum[WIPED_W:1];
   endfunction
 
+  // The register loads every clock. Its input holds between slots and only
+  // valid groups are ever accumulated, so it needs no enable.
   always_ff @(posedge core_clk) begin
-    if (wipe_valid) begin
-      for (int n = 0; n < SAMPLES_PER_WORD; n++) begin
-        logic [SAMPLE_CODE_W-1:0] code_i;
-        logic [SAMPLE_CODE_W-1:0] code_q;
-        logic [SAMPLE_CODE_W-1:0] magnitude_i;
-        logic [SAMPLE_CODE_W-1:0] magnitude_q;
-        logic [1:0] quadrant;
-        logic [OCTANT_W-1:0] position;
-        logic [TRIG_W-2:0] cosine;
-        logic [TRIG_W-2:0] sine;
-        logic cosine_negative;
-        logic sine_negative;
-        logic [3:0] sign;
+    for (int n = 0; n < SAMPLES_PER_WORD; n++) begin
+      logic [SAMPLE_CODE_W-1:0] code_i;
+      logic [SAMPLE_CODE_W-1:0] code_q;
+      logic [SAMPLE_CODE_W-1:0] magnitude_i;
+      logic [SAMPLE_CODE_W-1:0] magnitude_q;
+      logic [1:0] quadrant;
+      logic [OCTANT_W-1:0] position;
+      logic [TRIG_W-2:0] cosine;
+      logic [TRIG_W-2:0] sine;
+      logic cosine_negative;
+      logic sine_negative;
+      logic [3:0] sign;
 
-        code_i = sample_word[SAMPLE_W*n+:SAMPLE_CODE_W];
-        code_q = sample_word[SAMPLE_W*n+SAMPLE_CODE_W+:SAMPLE_CODE_W];
-        magnitude_i = {code_i[SAMPLE_CODE_W-2:0], 1'b1};
-        magnitude_q = {code_q[SAMPLE_CODE_W-2:0], 1'b1};
+      code_i = sample_word[SAMPLE_W*n+:SAMPLE_CODE_W];
+      code_q = sample_word[SAMPLE_W*n+SAMPLE_CODE_W+:SAMPLE_CODE_W];
+      magnitude_i = {code_i[SAMPLE_CODE_W-2:0], 1'b1};
+      magnitude_q = {code_q[SAMPLE_CODE_W-2:0], 1'b1};
 
-        // Odd quadrants read the table backwards and swap cosine and sine
-        quadrant = phase_index[n][TABLE_INDEX_W-1-:2];
-        position = phase_index[n][OCTANT_W-1:0] ^ {OCTANT_W{quadrant[0]}};
-        cosine = carrier_magnitude(position);
-        sine = carrier_magnitude(~position);
-        cosine_negative = quadrant[1] ^ quadrant[0];
-        sine_negative = quadrant[1];
+      // Odd quadrants read the table backwards and swap cosine and sine
+      quadrant = phase_index[n][TABLE_INDEX_W-1-:2];
+      position = phase_index[n][OCTANT_W-1:0] ^ {OCTANT_W{quadrant[0]}};
+      cosine = carrier_magnitude(position);
+      sine = carrier_magnitude(~position);
+      cosine_negative = quadrant[1] ^ quadrant[0];
+      sine_negative = quadrant[1];
 
-        // Signs of sI cos, sQ sin, sQ cos and sI sin
-        sign[0] = code_i[SAMPLE_CODE_W-1] ^ cosine_negative;
-        sign[1] = code_q[SAMPLE_CODE_W-1] ^ sine_negative;
-        sign[2] = code_q[SAMPLE_CODE_W-1] ^ cosine_negative;
-        sign[3] = code_i[SAMPLE_CODE_W-1] ^ sine_negative;
+      // Signs of sI cos, sQ sin, sQ cos and sI sin
+      sign[0] = code_i[SAMPLE_CODE_W-1] ^ cosine_negative;
+      sign[1] = code_q[SAMPLE_CODE_W-1] ^ sine_negative;
+      sign[2] = code_q[SAMPLE_CODE_W-1] ^ cosine_negative;
+      sign[3] = code_i[SAMPLE_CODE_W-1] ^ sine_negative;
 
-        // wI = sI cos + sQ sin and wQ = sQ cos - sI sin
-        wiped_i[n] <= add_or_subtract(PRODUCT_W'(magnitude_i * cosine),
-                                      PRODUCT_W'(magnitude_q * sine), sign[0] ^ sign[1]);
-        wiped_q[n] <= add_or_subtract(PRODUCT_W'(magnitude_q * cosine),
-                                      PRODUCT_W'(magnitude_i * sine), !(sign[2] ^ sign[3]));
-        negate_i[n] <= sign[0];
-        negate_q[n] <= sign[2];
-      end
+      // wI = sI cos + sQ sin and wQ = sQ cos - sI sin
+      wiped_i[n] <= add_or_subtract(PRODUCT_W'(magnitude_i * cosine),
+                                    PRODUCT_W'(magnitude_q * sine), sign[0] ^ sign[1]);
+      wiped_q[n] <= add_or_subtract(PRODUCT_W'(magnitude_q * cosine),
+                                    PRODUCT_W'(magnitude_i * sine), !(sign[2] ^ sign[3]));
+      negate_i[n] <= sign[0];
+      negate_q[n] <= sign[2];
     end
   end
 

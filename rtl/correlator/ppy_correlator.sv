@@ -264,7 +264,6 @@ module ppy_correlator
 
   ppy_corr_wipe u_wipe (
       .core_clk   (core_clk),
-      .wipe_valid (select_valid),
       .sample_word(ingress_corr_read_data),
       .phase_index(phase_index),
       .wiped_i    (wiped_i),
@@ -335,7 +334,6 @@ module ppy_correlator
 
   ppy_corr_mac u_mac (
       .core_clk   (core_clk),
-      .sum_valid  (sign_valid),
       .wiped_i    (wiped_i),
       .wiped_q    (wiped_q),
       .negate_i   (negate_i),
