@@ -356,9 +356,12 @@ last 31 replica bits, the NCO words of the previous block, the generation
 and task number, the period count and interval flags, the code state (chip,
 fraction, mask index, secondary index, epoch at the block's first sample)
 and the carrier phase and cycle count. It lives in a ``ppy_ram_1r1w`` of
-``NUM_CHANNELS`` words, read at slot time 0 and written at slot time 151.
-Because the write of slot *c* falls inside slot *c* + 1, the read and the
-write always address different channels.
+``NUM_CHANNELS`` words and is written at slot time 151. It is read twice.
+The setup reads it at slot time 1 and uses the word straight from the RAM at
+its load, and the accumulators read it again at slot time 19 for the sums
+and the period prompt. The sums therefore never pass through the setup and
+datapath registers. Because the write of slot *c* falls inside slot *c* + 1,
+a read and a write always address different channels.
 
 Slot timeline
 ~~~~~~~~~~~~~
@@ -372,19 +375,23 @@ Slot time counts clocks from the context read of the slot. The constants are in
    * - Slot time
      - What happens
    * - 0
-     - context read and manager slot read (``corr_mgr_slot_read``), busy window opens
+     - manager slot read (``corr_mgr_slot_read``), busy window opens
    * - 1
-     - context and slot struct captured
+     - slot struct captured, context read
    * - 2
-     - start and run decision, setup register loaded, LATCH record formed
+     - start and run decision, setup register loaded from the context word, LATCH record formed
    * - 3
      - code prime to the code memory, pending swap armed, epoch scout starts
    * - 4 to 13
      - scout bisection, one step a clock
+   * - 6 to 8
+     - code NCO steps formed
    * - 9
      - code NCO loaded
    * - 12 to 143
      - 132 code groups to the code memory
+   * - 12 to 14
+     - carrier NCO steps formed
    * - 14
      - swap confirmed by the scout, replica window loaded from the saved history
    * - 15
@@ -392,9 +399,9 @@ Slot time counts clocks from the context read of the slot. The constants are in
    * - 18
      - carrier NCO loaded and buffer reads enabled (words 0 to 127 in clocks 19 to 146)
    * - 19
-     - datapath parameters held for the rest of the slot
+     - datapath parameters held for the rest of the slot, context read for the sums
    * - 20
-     - accumulators loaded from the context
+     - accumulators loaded
    * - 23 to 150
      - groups 0 to 127 accumulated, dumps and sync prompts sent
    * - 136
@@ -405,7 +412,11 @@ Slot time counts clocks from the context read of the slot. The constants are in
 The overlap is safe because the next slot only uses the setup stage, the
 idle streamer set and the code NCO before its clock 18, and this slot has
 finished with the code NCO (last group out at 143) and the carrier NCO
-(last group at 146) by then.
+(last group at 146) by then. The NCOs read their steps from the setup
+register for the whole slot, so the next slot forms its code steps only
+after this slot's code NCO has taken its last base step (slot time 141,
+which is 5 of the next slot) and its carrier steps after the last cycle
+count update (slot time 147, which is 11 of the next slot).
 
 Setup and the epoch scout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -414,9 +425,11 @@ Setup and the epoch scout
 channel whose TRK start block is this block starts from the init fields
 (chip, fraction, mask index from TRK, carrier phase 0, first of task and
 first of generation set), and any other running channel continues from its
-context. Setup also forms the NCO steps *n* × word for *n* = 1 to 8, each
-with one add (for example 7\ *f* = 8\ *f* - *f*). The NCOs need no
-multiplier.
+context. Setup also forms the NCO steps *n* × word for *n* = 1 to 8 with
+one adder for each NCO over three clocks. Steps 1, 2, 4 and 8 are shifts,
+the first clock adds 3\ *f* = *f* + 2\ *f* (and 6\ *f* is its shift), and
+the next two add 5\ *f* = 3\ *f* + 2\ *f* and 7\ *f* = 5\ *f* + 2\ *f*.
+The NCOs need no multiplier.
 
 A pending shadow swap must be decided before the datapath reaches the epoch,
 and the manager must hear about it inside the busy window. The scout finds
@@ -490,16 +503,39 @@ the fetch.
      - one 64-bit word of the announced buffer
    * - wipe and select
      - ``ppy_corr_wipe``, ``ppy_corr_replica``
-     - levels times the ±16 cos/sin entries (10-bit results), and tap bits selected from the replica window
+     - wiped I and Q of each sample as a 10-bit value and a negate bit, and tap bits selected from the replica window
    * - sign
      - ``ppy_corr_mac``
-     - sign flip by the tap bit and the first level of the adder tree, split at the epoch
+     - pair sums and the plain sums of the group and of its leading part, shared by all taps
    * - tree
      - ``ppy_corr_mac``
-     - remaining tree levels, giving the leading, trailing and total sums of each tap (14 bits)
+     - masked sums of each tap, giving its leading, trailing and total sums (13 bits)
    * - accumulate
      - ``ppy_corr_accum``
      - 32-bit accumulation, interval close and dump
+
+The wipe folds the 32-entry phase into a quadrant and a position in the
+octant. The cosine and sine magnitudes of a position are two entries of one
+eight-entry table (16, 15, 14, 12, 10, 8, 5, 2 and the same read backwards),
+the odd quadrants swap them, and the quadrant gives their signs. Each wiped
+component is then a sum or difference of two small unsigned products, such
+as 15 × 14 ± 3 × 10, followed by a sign. The sign is not applied in the
+wipe. It leaves as a negate bit, which the MAC xors into the tap bits.
+
+The MAC uses the fact that a tap adds (1 - 2\ *e*) *x* over the group, where
+*x* is the wiped value and *e* its negate bit xor the tap's replica bit. We
+write this as *W* - 2\ *M*, where *W* is the plain sum of the eight values
+and *M* the sum of the values whose *e* is 1. *W* is the same for all five
+taps, and *M* needs no negation. A pair of samples adds one of four values
+(0, either value, or their sum) to *M*, and the pair sums are shared too.
+The leading part is formed the same way from the samples before the epoch,
+and the trailing part is the total minus the leading part. Every group sum
+is at most 8 × 330 in magnitude (15 × (14 + 8) is the largest wiped value),
+so 13 bits hold it exactly and the sums wrap at that width without error.
+
+The registers of the wipe, the tap selection, the MAC and the carrier table
+index load every clock. Their inputs hold between slots, and only the
+groups of a running slot are ever accumulated, so they need no enable.
 
 The replica window (``ppy_corr_replica``) is nine groups (72 bits), four on
 either side of the group being correlated, so every tap up to 31 samples
@@ -517,8 +553,10 @@ accumulator closes the interval when the period ends it, when a swap lands
 on the epoch (a truncated dump if the period count is short), or at the
 first epoch of a channel, which only opens an interval. A dump is the
 running sums plus the leading part. The sums then restart with the trailing
-part. A dump at sample 0 of a block carries the NCO words of the previous
-block, because its last sample used them.
+part. One 32-bit adder per sum serves both cases. A closing group adds its
+leading part, which gives the dump, and any other group adds its total. A
+dump at sample 0 of a block carries the NCO words of the previous block,
+because its last sample used them.
 
 Each epoch after the first also sends the prompt I of the period just
 ended to the sync (``corr_sync_prompt``), with the channel's task number and
