@@ -192,24 +192,25 @@ module ppy_corr_code_nco
     else s1_valid <= base_valid;
   end
 
-  // Stage 1 loads every clock, because its outputs are only used with s1_valid
   always_ff @(posedge core_clk) begin
-    s1_group <= base_group;
-    s1_chip <= base_chip;
-    s1_chip_minus_len <= $signed({1'b0, base_chip}) - $signed({1'b0, code_len});
-    s1_mask <= base_mask;
-    s1_sec <= base_sec;
-    s1_sec_next <= next_sec;
-    s1_wipe <= {next_wipe, base_wipe};
-    s1_polarity <= {next_polarity, base_polarity};
-    s1_advance[0] <= '0;
-    s1_frac[0] <= base_frac[CODE_FRAC_W-1-:FRAC_TAP_W];
-    for (int n = 1; n <= SAMPLES_PER_WORD; n++) begin
-      logic [CODE_FRAC_W:0] sum;
-      sum = (CODE_FRAC_W + 1)'(ripple_sum(RIPPLE_W'(base_frac),
-                                          RIPPLE_W'(steps[n][CODE_FRAC_W-1:0]), 1'b0));
-      s1_advance[n] <= steps[n][STEP_W-1-:ADVANCE_W] + ADVANCE_W'(sum[CODE_FRAC_W]);
-      if (n < SAMPLES_PER_WORD) s1_frac[n] <= sum[CODE_FRAC_W-1-:FRAC_TAP_W];
+    if (base_valid) begin
+      s1_group <= base_group;
+      s1_chip <= base_chip;
+      s1_chip_minus_len <= $signed({1'b0, base_chip}) - $signed({1'b0, code_len});
+      s1_mask <= base_mask;
+      s1_sec <= base_sec;
+      s1_sec_next <= next_sec;
+      s1_wipe <= {next_wipe, base_wipe};
+      s1_polarity <= {next_polarity, base_polarity};
+      s1_advance[0] <= '0;
+      s1_frac[0] <= base_frac[CODE_FRAC_W-1-:FRAC_TAP_W];
+      for (int n = 1; n <= SAMPLES_PER_WORD; n++) begin
+        logic [CODE_FRAC_W:0] sum;
+        sum = (CODE_FRAC_W + 1)'(ripple_sum(RIPPLE_W'(base_frac),
+                                            RIPPLE_W'(steps[n][CODE_FRAC_W-1:0]), 1'b0));
+        s1_advance[n] <= steps[n][STEP_W-1-:ADVANCE_W] + ADVANCE_W'(sum[CODE_FRAC_W]);
+        if (n < SAMPLES_PER_WORD) s1_frac[n] <= sum[CODE_FRAC_W-1-:FRAC_TAP_W];
+      end
     end
   end
 

@@ -152,8 +152,8 @@ module ppy_corr_setup
     if (carrier_step_at[0]) carrier_base = freq;
     else if (carrier_step_at[1]) carrier_base = setup.carrier_steps[3];
     else carrier_base = setup.carrier_steps[5];
-    code_multiple = STEP_W'(ripple_sum(RIPPLE_W'(code_base), RIPPLE_W'(rate << 1), 1'b0));
-    carrier_multiple = PHASE_W'(ripple_sum(RIPPLE_W'(carrier_base), RIPPLE_W'(freq << 1), 1'b0));
+    code_multiple = code_base + (rate << 1);
+    carrier_multiple = carrier_base + (freq << 1);
   end
 
   // Epoch scout. The residual starts at frac - (len - chip) x 2^32 and takes
