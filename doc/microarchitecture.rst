@@ -621,6 +621,20 @@ without an advance. All six runs pass (790,341 checks). The longest block
 was 6,545 clocks at 48 channels and 561 at 4 channels, which matches 2 +
 (``NUM_CHANNELS`` - 1) × 136 + 151 in both cases.
 
+Area
+~~~~
+
+At the layout size ``make synth-unit UNIT=ppy_correlator UNIT_CHANNELS=8
+UNIT_LANES=64`` maps the correlator to 39,782 cells with a worst setup slack
+of +907.3 ps at the slow corner, against a budget of 40,000 cells. The
+48-channel build was not measured with this target. Most of the logic is
+adders, and the flow maps every ``+`` to a Kogge-Stone adder, so the design
+keeps the adder count down: the shared pair sums and masked sums of the MAC,
+one adder per accumulator, and one adder per NCO for the steps. The
+accumulator adders and the per-sample sums of both NCOs have room for a
+carry chain and are written as ripple-carry sums (``ripple_sum`` in
+``ppy_corr_pkg``), which map to fewer cells.
+
 Loops
 -----
 
