@@ -35,6 +35,9 @@ module ppy_corr_carrier_nco
   logic [        PHASE_W:0]              phase_sum;
   logic [      CYCLE_W-1:0]              cycle_step;
 
+  // The steps stay in the setup until our last group
+  assign steps = setup.carrier_steps;
+
   // Upper word of the sign-extended 8 x freq
   assign cycle_step = {{(CYCLE_W - 3) {steps[1][PHASE_W-1]}}, steps[1][PHASE_W-1-:3]};
   assign phase_sum  = {1'b0, base_phase} + {1'b0, steps[8]};
@@ -58,7 +61,6 @@ module ppy_corr_carrier_nco
 
   always_ff @(posedge core_clk) begin
     if (load) begin
-      steps <= setup.carrier_steps;
       base_phase <= setup.state.carrier_phase;
       cycles <= setup.state.cycle_count;
     end else begin
@@ -70,13 +72,12 @@ module ppy_corr_carrier_nco
     end
   end
 
-  // Table index of each sample
+  // Table index of each sample, every clock like the wipe
   always_ff @(posedge core_clk) begin
-    if (base_valid) begin
-      phase_index[0] <= base_phase[PHASE_W-1-:TABLE_INDEX_W];
-      for (int n = 1; n < SAMPLES_PER_WORD; n++) begin
-        phase_index[n] <= TABLE_INDEX_W'((base_phase + steps[n]) >> (PHASE_W - TABLE_INDEX_W));
-      end
+    phase_index[0] <= base_phase[PHASE_W-1-:TABLE_INDEX_W];
+    for (int n = 1; n < SAMPLES_PER_WORD; n++) begin
+      phase_index[n] <= TABLE_INDEX_W'(ripple_sum(RIPPLE_W'(base_phase), RIPPLE_W'(steps[n]), 1'b0)
+                                       >> (PHASE_W - TABLE_INDEX_W));
     end
   end
 

@@ -35,14 +35,37 @@ package ppy_corr_pkg;
   localparam int WINDOW_CENTRE = TAP_LOOKAHEAD_GROUPS * SAMPLES_PER_WORD;
   localparam int HISTORY_W = MAX_SPACING;
 
+  // The NCOs read their steps from the setup until their last group, so the
+  // next slot writes its steps in the three clocks after that
+  localparam int CODE_STEPS_CLOCK = CODE_LOAD_CLOCK + GENERATED_GROUPS + 1 - SLOT_CLOCKS;
+  localparam int CARRIER_STEPS_CLOCK = CARRIER_LOAD_CLOCK + DATA_GROUPS + 2 - SLOT_CLOCKS;
+
   // Arithmetic widths
   localparam int STEP_W = CODE_FRAC_W + 3;
   localparam int ADVANCE_W = 3;
   localparam int TABLE_INDEX_W = TRIG_INDEX_W;
   localparam int WIPED_W = 10;
-  localparam int GROUP_SUM_W = 14;
+  localparam int GROUP_SUM_W = 13;
   localparam int SCOUT_W = CODE_FRAC_W + 11;
   localparam int SCOUT_REACH_CHIPS = 512;
+
+  // Ripple-carry a + b + carry_in, for sums whose path has room for a carry
+  // chain. The flow maps every + to a Kogge-Stone adder, which costs about a
+  // third more cells at 32 bits. Callers widen the operands and keep the bits
+  // they need, and synthesis drops the rest.
+  localparam int RIPPLE_W = 36;
+
+  function automatic logic [RIPPLE_W-1:0] ripple_sum(logic [RIPPLE_W-1:0] a,
+                                                     logic [RIPPLE_W-1:0] b, logic carry_in);
+    logic [RIPPLE_W-1:0] sum;
+    logic carry;
+    carry = carry_in;
+    for (int k = 0; k < RIPPLE_W; k++) begin
+      sum[k] = a[k] ^ b[k] ^ carry;
+      carry  = (a[k] & b[k]) | (carry & (a[k] ^ b[k]));
+    end
+    return sum;
+  endfunction
 
   // Channel state kept between blocks, one RAM word per channel
   typedef struct packed {
@@ -87,6 +110,7 @@ package ppy_corr_pkg;
     logic [FREQ_W-1:0]         carrier_freq;
     block_index_t              block;
     channel_t                  channel;
+    logic                      start;
     logic                      run;
   } slot_setup_t;
 

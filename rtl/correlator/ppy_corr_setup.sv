@@ -69,23 +69,23 @@ module ppy_corr_setup
   assign slot_in_scout = slot_valid && slot_time > SCOUT_INIT_TIME && slot_time <= SCOUT_LAST_TIME;
   assign slot_at_decide = slot_valid && slot_time == DECIDE_TIME;
 
-  // Reads at slot time 0; the busy window lasts until the swap report is out
+  // The manager is read at slot time 0 and the busy window lasts until the
+  // swap report is out. The context is read a clock later, so that its word
+  // is used straight from the RAM at the load and needs no register of its own.
   assign corr_mgr_slot_read = slot_first;
   assign corr_mgr_slot_channel = slot_channel;
   assign corr_mgr_slot_busy = slot_busy;
   assign corr_mgr_slot_busy_channel = slot_channel;
-  assign ctx_read_en = corr_mgr_slot_read;
+  assign ctx_read_en = slot_at_capture;
   assign ctx_read_addr = CTX_ADDR_W'(slot_channel);
 
-  // Captured reads
+  // Captured manager read
   chan_slot_t slot_q;
-  corr_ctx_t  ctx_q;
   channel_t   channel_q;
 
   always_ff @(posedge core_clk) begin
     if (slot_at_capture) begin
       slot_q <= mgr_corr_slot;
-      ctx_q <= ctx_read_data;
       channel_q <= slot_channel;
     end
   end
@@ -114,7 +114,7 @@ module ppy_corr_setup
     init_state.first_of_gen = 1'b1;
     init_state.first_of_task = 1'b1;
 
-    state_now = init_now ? init_state : ctx_q;
+    state_now = init_now ? init_state : ctx_read_data;
     state_now.gap_pending = state_now.gap_pending || block_gap;
   end
 
@@ -123,31 +123,37 @@ module ppy_corr_setup
     else if (slot_at_load) running[channel_index] <= run_now;
   end
 
-  // NCO steps n x word for the eight samples of a group, one add each
-  logic [8:1][PHASE_W-1:0] carrier_steps;
-  logic [8:1][ STEP_W-1:0] code_steps;
+  // NCO steps n x word for the eight samples of a group. The NCOs read them
+  // from the setup until their slot ends, so each slot builds its own only
+  // after the previous slot's NCO is done, with one adder over three clocks.
+  logic [2:0] code_step_at;
+  logic [2:0] carrier_step_at;
+  logic [ STEP_W-1:0] rate;
+  logic [ STEP_W-1:0] code_multiple;
+  logic [PHASE_W-1:0] freq;
+  logic [PHASE_W-1:0] carrier_multiple;
 
   always_comb begin
-    logic [PHASE_W-1:0] freq;
-    logic [ STEP_W-1:0] rate;
-    freq = slot_q.carrier_freq;
-    rate = STEP_W'(slot_q.code_rate);
-    carrier_steps[1] = freq;
-    carrier_steps[2] = freq << 1;
-    carrier_steps[3] = freq + (freq << 1);
-    carrier_steps[4] = freq << 2;
-    carrier_steps[5] = freq + (freq << 2);
-    carrier_steps[6] = (freq << 1) + (freq << 2);
-    carrier_steps[7] = (freq << 3) - freq;
-    carrier_steps[8] = freq << 3;
-    code_steps[1] = rate;
-    code_steps[2] = rate << 1;
-    code_steps[3] = rate + (rate << 1);
-    code_steps[4] = rate << 2;
-    code_steps[5] = rate + (rate << 2);
-    code_steps[6] = (rate << 1) + (rate << 2);
-    code_steps[7] = (rate << 3) - rate;
-    code_steps[8] = rate << 3;
+    for (int k = 0; k < 3; k++) begin
+      code_step_at[k] = slot_valid && slot_time == SLOT_TIME_W'(CODE_STEPS_CLOCK + k);
+      carrier_step_at[k] = slot_valid && slot_time == SLOT_TIME_W'(CARRIER_STEPS_CLOCK + k);
+    end
+  end
+
+  // 3 = 1 + 2, 5 = 3 + 2, 7 = 5 + 2
+  always_comb begin
+    logic [ STEP_W-1:0] code_base;
+    logic [PHASE_W-1:0] carrier_base;
+    rate = STEP_W'(setup.code_rate);
+    freq = setup.carrier_freq;
+    if (code_step_at[0]) code_base = rate;
+    else if (code_step_at[1]) code_base = setup.code_steps[3];
+    else code_base = setup.code_steps[5];
+    if (carrier_step_at[0]) carrier_base = freq;
+    else if (carrier_step_at[1]) carrier_base = setup.carrier_steps[3];
+    else carrier_base = setup.carrier_steps[5];
+    code_multiple = code_base + (rate << 1);
+    carrier_multiple = carrier_base + (freq << 1);
   end
 
   // Epoch scout. The residual starts at frac - (len - chip) x 2^32 and takes
@@ -215,13 +221,18 @@ module ppy_corr_setup
   logic [CHIP_W:0] advance_wide;
   logic [CHIP_W:0] code_len_wide;
 
-  assign advance_wide  = (CHIP_W + 1)'(setup.code_steps[8][STEP_W-1-:ADVANCE_W]);
+  logic [ADVANCE_W-1:0] advance;
+
+  // Whole chips of 8 x rate, the top bits of the eighth code step
+  assign advance = rate[STEP_W-4-:ADVANCE_W];
+  assign advance_wide  = (CHIP_W + 1)'(advance);
   assign code_len_wide = {1'b0, setup.active.code.code_len};
 
   // Slot setup register
   always_ff @(posedge core_clk) begin
     if (slot_at_load) begin
       setup.run <= run_now;
+      setup.start <= init_now;
       setup.channel <= channel_q;
       setup.block <= block_index;
       setup.carrier_freq <= slot_q.carrier_freq;
@@ -229,8 +240,6 @@ module ppy_corr_setup
       setup.active <= slot_q.active;
       setup.shadow <= slot_q.shadow;
       setup.state <= state_now;
-      setup.carrier_steps <= carrier_steps;
-      setup.code_steps <= code_steps;
       setup.swap_armed <= 1'b0;
       setup.swap <= 1'b0;
       setup.first_epoch_valid <= 1'b0;
@@ -240,11 +249,31 @@ module ppy_corr_setup
       setup.swap_armed <= setup.run && slot_q.shadow_pending &&
           (!slot_q.shadow_at_sec_epoch || sec_epoch);
       setup.sec_restart <= slot_q.shadow_sec_restart || slot_q.shadow_at_sec_epoch;
-      setup.advance_low <= setup.code_steps[8][STEP_W-1-:ADVANCE_W];
-      setup.advance_high <= setup.code_steps[8][STEP_W-1-:ADVANCE_W] + 1'b1;
+      setup.advance_low <= advance;
+      setup.advance_high <= advance + 1'b1;
       setup.wrap_low <= $signed(advance_wide - code_len_wide);
       setup.wrap_high <= $signed(advance_wide + 1'b1 - code_len_wide);
     end
+    if (code_step_at[0]) begin
+      setup.code_steps[1] <= rate;
+      setup.code_steps[2] <= rate << 1;
+      setup.code_steps[3] <= code_multiple;
+      setup.code_steps[4] <= rate << 2;
+      setup.code_steps[6] <= code_multiple << 1;
+      setup.code_steps[8] <= rate << 3;
+    end
+    if (code_step_at[1]) setup.code_steps[5] <= code_multiple;
+    if (code_step_at[2]) setup.code_steps[7] <= code_multiple;
+    if (carrier_step_at[0]) begin
+      setup.carrier_steps[1] <= freq;
+      setup.carrier_steps[2] <= freq << 1;
+      setup.carrier_steps[3] <= carrier_multiple;
+      setup.carrier_steps[4] <= freq << 2;
+      setup.carrier_steps[6] <= carrier_multiple << 1;
+      setup.carrier_steps[8] <= freq << 3;
+    end
+    if (carrier_step_at[1]) setup.carrier_steps[5] <= carrier_multiple;
+    if (carrier_step_at[2]) setup.carrier_steps[7] <= carrier_multiple;
     if (slot_at_decide) begin
       setup.swap <= swap_now;
       setup.first_epoch_valid <= setup.run && first_epoch_valid;

@@ -98,7 +98,10 @@ module ppy_correlator
       .corr_host_block_clocks  (corr_host_block_clocks)
   );
 
-  // Context store
+  // Context store. The setup reads a channel's word at slot time 1, and the
+  // accumulators read it again for the sums just before the first group, so
+  // the sums do not travel through the setup and datapath registers.
+  logic                       sums_read;
   logic                       ctx_read_en;
   logic      [CTX_ADDR_W-1:0] ctx_read_addr;
   corr_ctx_t                  ctx_read_data;
@@ -113,7 +116,7 @@ module ppy_correlator
       .write_en  (ctx_write_en),
       .write_addr(CTX_ADDR_W'(params.channel)),
       .write_data(ctx_write_data),
-      .read_en   (ctx_read_en),
+      .read_en   (ctx_read_en || sums_read),
       .read_addr (ctx_read_addr),
       .read_data (ctx_read_data)
   );
@@ -246,6 +249,8 @@ module ppy_correlator
   logic [CYCLE_W-1:0] end_cycles;
   logic signed [SAMPLES_PER_WORD-1:0][WIPED_W-1:0] wiped_i;
   logic signed [SAMPLES_PER_WORD-1:0][WIPED_W-1:0] wiped_q;
+  logic [SAMPLES_PER_WORD-1:0] negate_i;
+  logic [SAMPLES_PER_WORD-1:0] negate_q;
 
   ppy_corr_carrier_nco u_carrier_nco (
       .core_clk   (core_clk),
@@ -259,11 +264,12 @@ module ppy_correlator
 
   ppy_corr_wipe u_wipe (
       .core_clk   (core_clk),
-      .wipe_valid (select_valid),
       .sample_word(ingress_corr_read_data),
       .phase_index(phase_index),
       .wiped_i    (wiped_i),
-      .wiped_q    (wiped_q)
+      .wiped_q    (wiped_q),
+      .negate_i   (negate_i),
+      .negate_q   (negate_q)
   );
 
   // Replica window and taps. Spacings change at the swap epoch sample.
@@ -328,9 +334,10 @@ module ppy_correlator
 
   ppy_corr_mac u_mac (
       .core_clk   (core_clk),
-      .sum_valid  (sign_valid),
       .wiped_i    (wiped_i),
       .wiped_q    (wiped_q),
+      .negate_i   (negate_i),
+      .negate_q   (negate_q),
       .tap_bits   (tap_bits),
       .after_epoch(after_epoch),
       .group_sums (group_sums)
@@ -343,12 +350,24 @@ module ppy_correlator
   logic       [GROUP_POS_W-1:0] epoch_position;
   accum_end_t                   accum_end;
 
+  assign sums_read  = slot_valid && slot_time == SLOT_TIME_W'(DATA_CLOCK - 1);
   assign accum_load = slot_valid && slot_time == SLOT_TIME_W'(DATA_CLOCK);
+
+  // Channel state at the first group, from the setup of this slot, which
+  // holds until the next slot's load
+  corr_ctx_t accum_start;
+
+  always_comb begin
+    accum_start = setup.state;
+    accum_start.sums = setup.start ? '0 : ctx_read_data.sums;
+    accum_start.period_prompt = setup.start ? '0 : ctx_read_data.period_prompt;
+  end
 
   ppy_corr_accum u_accum (
       .core_clk              (core_clk),
       .core_rst_n            (core_rst_n),
       .load                  (accum_load),
+      .start_state           (accum_start),
       .params                (params),
       .group_valid           (accum_valid),
       .group_index           (accum_group),
