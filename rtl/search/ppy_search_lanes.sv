@@ -3,11 +3,12 @@
 // Each replayed sample is wiped at the carrier of its segment, and the
 // segment register broadcasts the wiped sample and its triple to its lanes.
 // A lane keeps its replica value r as v = (r + b) / 2 in 0 to 4, with the
-// bias b = 4 for even and 1 for odd values, and adds v times the sample, so
-// no lane multiplies or subtracts. Each segment also sums its wiped samples,
-// and the unload forms 2 x lane sum - b x segment sum, which is exactly the
-// coherent sum. At the end of an interval every lane copies its sums into a
-// capture chain, which shifts one lane a clock out to the power unit.
+// bias b = 4 for even and 1 for odd values, and adds v times the sample plus
+// 512, so no lane multiplies, subtracts or extends a sign. Each segment sums
+// its wiped samples plus 1024 / b, and the unload forms 2 x lane sum - b x
+// segment sum, which is exactly the coherent sum. At the end of an interval
+// every lane copies its sum into a capture chain, which shifts one lane a
+// clock out to the power unit.
 module ppy_search_lanes
   import ppy_pkg::*;
   import ppy_search_pkg::*;
@@ -48,6 +49,16 @@ module ppy_search_lanes
   localparam int TRIPLE_W = WIPED_W + 1;
   localparam int ADDEND_W = WIPED_W + 2;
 
+  // The coherent sum is formed from twice the lane sum, so the lane sum only
+  // matters modulo 2^(COHERENT_W - 1).
+  localparam int LANE_SUM_W = COHERENT_W - 1;
+
+  // Offsets that keep every lane addend positive, and their share of the
+  // segment sum for an even and an odd replica value
+  localparam int LANE_OFFSET = 1 << (ADDEND_W - 1);
+  localparam int SEGMENT_OFFSET_EVEN = 2 * LANE_OFFSET / 4;
+  localparam int SEGMENT_OFFSET_ODD = 2 * LANE_OFFSET;
+
   // Replica value as the lanes keep it, 0 to MAX_FOLD
   typedef logic [2:0] lane_code_t;
 
@@ -61,6 +72,7 @@ module ppy_search_lanes
 
   // Wiped sample once and three times, zero when no sample is valid
   typedef struct packed {
+    logic                       valid;
     logic signed [WIPED_W-1:0]  single_i;
     logic signed [TRIPLE_W-1:0] triple_i;
     logic signed [WIPED_W-1:0]  single_q;
@@ -115,13 +127,13 @@ module ppy_search_lanes
 
   // Lane registers are packed arrays, so synthesis keeps them as flops rather
   // than inferring memories over the flow's size limit.
-  typedef logic signed [COHERENT_W-1:0] coherent_t;
+  typedef logic [LANE_SUM_W-1:0] lane_sum_t;
   lane_code_t [NUM_LANES-1:0] active_q;
   lane_code_t [NUM_LANES-1:0] shadow_q;
-  coherent_t [NUM_LANES-1:0] sum_i_q;
-  coherent_t [NUM_LANES-1:0] sum_q_q;
-  coherent_t [NUM_LANES-1:0] capture_i_q;
-  coherent_t [NUM_LANES-1:0] capture_q_q;
+  lane_sum_t [NUM_LANES-1:0] sum_i_q;
+  lane_sum_t [NUM_LANES-1:0] sum_q_q;
+  lane_sum_t [NUM_LANES-1:0] capture_i_q;
+  lane_sum_t [NUM_LANES-1:0] capture_q_q;
   logic unload_start_q;
   logic [LANE_W:0] unload_left_q;
   logic [TAG_W-1:0] unload_tag_q;
@@ -147,16 +159,23 @@ module ppy_search_lanes
     endcase
   endfunction
 
+  // Lane addend plus the offset. Adding half the range of the signed addend only
+  // inverts its top bit, and a clock without a sample still adds zero.
+  function automatic logic [ADDEND_W-1:0] lift(logic signed [ADDEND_W-1:0] addend, logic valid);
+    return {addend[ADDEND_W-1] ^ valid, addend[ADDEND_W-2:0]};
+  endfunction
+
   // Ripple-carry add. The lane has most of a clock for it, and a ripple
   // chain is far smaller than the prefix adder synthesis builds from a plus.
-  function automatic logic [COHERENT_W-1:0] accumulate(logic [COHERENT_W-1:0] sum,
-                                                       logic signed [ADDEND_W-1:0] addend);
-    logic [COHERENT_W-1:0] operand;
-    logic [COHERENT_W-1:0] result;
+  // Above the addend it is a plain incrementer, because the addend is never
+  // negative.
+  function automatic lane_sum_t accumulate(lane_sum_t sum, logic [ADDEND_W-1:0] addend);
+    lane_sum_t operand;
+    lane_sum_t result;
     logic carry;
-    operand = COHERENT_W'(addend);
+    operand = LANE_SUM_W'(addend);
     carry   = 1'b0;
-    for (int bit_index = 0; bit_index < COHERENT_W; bit_index++) begin
+    for (int bit_index = 0; bit_index < LANE_SUM_W; bit_index++) begin
       result[bit_index] = sum[bit_index] ^ operand[bit_index] ^ carry;
       carry = (sum[bit_index] & operand[bit_index]) |
           (carry & (sum[bit_index] ^ operand[bit_index]));
@@ -245,6 +264,7 @@ module ppy_search_lanes
     multiples_t multiples;
     logic signed [COHERENT_W-1:0] segment_next_i;
     logic signed [COHERENT_W-1:0] segment_next_q;
+    logic signed [COHERENT_W-1:0] segment_offset;
     assign stream = 2'(segment >> split.stream_log);
     if (segment < NUM_SEGMENTS - 1) begin : g_chain_top
       assign chain_top[segment] = ((segment + 1) & ((1 << split.chain_log) - 1)) == 0;
@@ -253,6 +273,7 @@ module ppy_search_lanes
     // Lanes add zero while no sample is valid, so the sums need no enable
     assign multiples = stage2_valid_q ?
         '{
+            valid: 1'b1,
             single_i: wiped_i_q[segment],
             triple_i: TRIPLE_W'(wiped_i_q[segment]) + (TRIPLE_W'(wiped_i_q[segment]) <<< 1),
             single_q: wiped_q_q[segment],
@@ -290,8 +311,8 @@ module ppy_search_lanes
       lane_code_t shadow_in;
       logic signed [ADDEND_W-1:0] addend_i;
       logic signed [ADDEND_W-1:0] addend_q;
-      logic [COHERENT_W-1:0] total_i;
-      logic [COHERENT_W-1:0] total_q;
+      lane_sum_t total_i;
+      lane_sum_t total_q;
 
       // Replica chains
       if (LANE == NUM_LANES - 1) begin : g_top
@@ -322,8 +343,12 @@ module ppy_search_lanes
           segment_q[segment].multiples.single_q,
           segment_q[segment].multiples.triple_q
       );
-      assign total_i = accumulate(sum_i_q[LANE], addend_i);
-      assign total_q = accumulate(sum_q_q[LANE], addend_q);
+      assign total_i = accumulate(
+          sum_i_q[LANE], lift(addend_i, segment_q[segment].multiples.valid)
+      );
+      assign total_q = accumulate(
+          sum_q_q[LANE], lift(addend_q, segment_q[segment].multiples.valid)
+      );
 
       always_ff @(posedge clk) begin
         sum_i_q[LANE] <= sum_clear_q[segment] ? '0 : total_i;
@@ -343,11 +368,15 @@ module ppy_search_lanes
       end
     end
 
-    // Segment sums, restarted and captured with the lanes
+    // Segment sums, restarted and captured with the lanes. The offset of a
+    // sample is taken at the bias of its own clock, which an assertion holds
+    // to the bias of the interval.
+    assign segment_offset = !segment_q[segment].multiples.valid ? '0 :
+        segment_odd_q[segment] ? COHERENT_W'(SEGMENT_OFFSET_ODD) : COHERENT_W'(SEGMENT_OFFSET_EVEN);
     assign segment_next_i = (segment_first_q[segment] ? '0 : segment_sum_q[segment].i) +
-        COHERENT_W'(segment_q[segment].multiples.single_i);
+        COHERENT_W'(segment_q[segment].multiples.single_i) + segment_offset;
     assign segment_next_q = (segment_first_q[segment] ? '0 : segment_sum_q[segment].q) +
-        COHERENT_W'(segment_q[segment].multiples.single_q);
+        COHERENT_W'(segment_q[segment].multiples.single_q) + segment_offset;
 
     always_ff @(posedge clk) begin
       segment_sum_q[segment].i <= segment_next_i;
@@ -382,8 +411,8 @@ module ppy_search_lanes
 
   always_ff @(posedge clk) begin
     drain_lane_q <= segment_last_q[0] ? '0 : drain_lane_q + 1'b1;
-    unload_i_q <= (capture_i_q[0] <<< 1) - (drain_total.odd ? drain_total.i : drain_total.i <<< 2);
-    unload_q_q <= (capture_q_q[0] <<< 1) - (drain_total.odd ? drain_total.q : drain_total.q <<< 2);
+    unload_i_q <= {capture_i_q[0], 1'b0} - (drain_total.odd ? drain_total.i : drain_total.i <<< 2);
+    unload_q_q <= {capture_q_q[0], 1'b0} - (drain_total.odd ? drain_total.q : drain_total.q <<< 2);
     add_tag_q <= segment_q[0].tag;
     if (unload_start_q) unload_tag_q <= add_tag_q;
   end
