@@ -142,9 +142,12 @@ module ppy_search_power
         (scan_read && scan_bank == 1'(bank));
     assign bank_read_lane[bank] = (unload_valid && unload_bank == 1'(bank)) ? unload_lane : scan_lane;
 
+    // A bank goes into a macro even at small lane counts, because its flops
+    // and read multiplexer cost more cells than the macro
     ppy_ram_1r1w #(
-        .DEPTH(NUM_LANES),
-        .WIDTH(NONCOHERENT_W)
+        .DEPTH       (NUM_LANES),
+        .WIDTH       (NONCOHERENT_W),
+        .SMALL_MACROS(1'b1)
     ) u_sums (
         .clk       (clk),
         .write_en  (bank_write[bank]),
