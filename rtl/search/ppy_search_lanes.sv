@@ -58,6 +58,7 @@ module ppy_search_lanes
   localparam int LANE_OFFSET = 1 << (ADDEND_W - 1);
   localparam int SEGMENT_OFFSET_EVEN = 2 * LANE_OFFSET / 4;
   localparam int SEGMENT_OFFSET_ODD = 2 * LANE_OFFSET;
+  localparam int SEGMENT_ADDEND_W = $clog2(SEGMENT_OFFSET_ODD) + 2;
 
   // Replica value as the lanes keep it, 0 to MAX_FOLD
   typedef logic [2:0] lane_code_t;
@@ -118,11 +119,14 @@ module ppy_search_lanes
   logic [NUM_SEGMENTS-1:0] segment_swap_q;
   logic [NUM_SEGMENTS-1:0] segment_first_q;
   logic [NUM_SEGMENTS-1:0] segment_last_q;
+  logic [NUM_SEGMENTS-1:0] segment_shift_q;
   logic [NUM_SEGMENTS-1:0] segment_shadow_shift_q;
   logic [NUM_SEGMENTS-1:0] segment_odd_q;
   logic [TAG_W-1:0] add_tag_q;
   segment_sum_t segment_sum_q[NUM_SEGMENTS];
   segment_sum_t segment_total_q[NUM_SEGMENTS];
+  logic signed [SEGMENT_ADDEND_W-1:0] segment_addend_i_q[NUM_SEGMENTS];
+  logic signed [SEGMENT_ADDEND_W-1:0] segment_addend_q_q[NUM_SEGMENTS];
   logic [NUM_SEGMENTS-1:0] interval_odd_q;
 
   // Lane registers are packed arrays, so synthesis keeps them as flops rather
@@ -264,11 +268,18 @@ module ppy_search_lanes
     multiples_t multiples;
     logic signed [COHERENT_W-1:0] segment_next_i;
     logic signed [COHERENT_W-1:0] segment_next_q;
-    logic signed [COHERENT_W-1:0] segment_offset;
+    logic signed [SEGMENT_ADDEND_W-1:0] segment_offset;
     assign stream = 2'(segment >> split.stream_log);
     if (segment < NUM_SEGMENTS - 1) begin : g_chain_top
       assign chain_top[segment] = ((segment + 1) & ((1 << split.chain_log) - 1)) == 0;
     end
+
+    // The segment sums add w + 1024 / b. The offset of a sample is taken at
+    // the bias of its own clock, which an assertion holds to the bias of the
+    // interval.
+    assign segment_offset = !stage2_valid_q ? '0 :
+        stage2_replica_q[stream][0] ? SEGMENT_ADDEND_W'(SEGMENT_OFFSET_ODD) :
+        SEGMENT_ADDEND_W'(SEGMENT_OFFSET_EVEN);
 
     // Lanes add zero while no sample is valid, so the sums need no enable
     assign multiples = stage2_valid_q ?
@@ -287,12 +298,14 @@ module ppy_search_lanes
         segment_swap_q[segment] <= 1'b0;
         segment_first_q[segment] <= 1'b0;
         segment_last_q[segment] <= 1'b0;
+        segment_shift_q[segment] <= 1'b1;
         segment_shadow_shift_q[segment] <= 1'b0;
       end else begin
         segment_valid_q[segment] <= stage2_valid_q && !flush;
         segment_swap_q[segment] <= stage1_pass_first_q && !flush;
         segment_first_q[segment] <= stage2_valid_q && stage2_interval_first_q && !flush;
         segment_last_q[segment] <= stage2_valid_q && stage2_interval_last_q && !flush;
+        segment_shift_q[segment] <= !(stage2_valid_q && stage2_interval_last_q && !flush);
         segment_shadow_shift_q[segment] <= shadow_shift_q && !flush;
       end
     end
@@ -301,6 +314,8 @@ module ppy_search_lanes
       segment_q[segment].tag <= stage2_tag_q;
       segment_q[segment].multiples <= multiples;
       segment_odd_q[segment] <= stage2_replica_q[stream][0];
+      segment_addend_i_q[segment] <= SEGMENT_ADDEND_W'(multiples.single_i) + segment_offset;
+      segment_addend_q_q[segment] <= SEGMENT_ADDEND_W'(multiples.single_q) + segment_offset;
       segment_q[segment].replica <= encode(stage2_replica_q[stream]);
       segment_q[segment].shadow_value <= encode(shadow_value_q[stream]);
     end
@@ -313,6 +328,8 @@ module ppy_search_lanes
       logic signed [ADDEND_W-1:0] addend_q;
       lane_sum_t total_i;
       lane_sum_t total_q;
+      lane_sum_t capture_up_i;
+      lane_sum_t capture_up_q;
 
       // Replica chains
       if (LANE == NUM_LANES - 1) begin : g_top
@@ -356,27 +373,30 @@ module ppy_search_lanes
       end
 
       // Capture chain, loaded with the last sum of an interval and shifted in
-      // every clock without a load. Zeros enter at the top lane.
+      // every clock without a load. Zeros enter at the top lane. The load and
+      // the shift are selected by two registers rather than by one and its
+      // inverse, so synthesis maps each bit to a single and-or gate.
+      if (LANE == NUM_LANES - 1) begin : g_capture_top
+        assign capture_up_i = '0;
+        assign capture_up_q = '0;
+      end else begin : g_capture_chain
+        assign capture_up_i = capture_i_q[LANE+1];
+        assign capture_up_q = capture_q_q[LANE+1];
+      end
+
       always_ff @(posedge clk) begin
-        if (segment_last_q[segment]) begin
-          capture_i_q[LANE] <= total_i;
-          capture_q_q[LANE] <= total_q;
-        end else begin
-          capture_i_q[LANE] <= (LANE == NUM_LANES - 1) ? '0 : capture_i_q[(LANE+1)%NUM_LANES];
-          capture_q_q[LANE] <= (LANE == NUM_LANES - 1) ? '0 : capture_q_q[(LANE+1)%NUM_LANES];
-        end
+        capture_i_q[LANE] <= (total_i & {LANE_SUM_W{segment_last_q[segment]}}) |
+            (capture_up_i & {LANE_SUM_W{segment_shift_q[segment]}});
+        capture_q_q[LANE] <= (total_q & {LANE_SUM_W{segment_last_q[segment]}}) |
+            (capture_up_q & {LANE_SUM_W{segment_shift_q[segment]}});
       end
     end
 
-    // Segment sums, restarted and captured with the lanes. The offset of a
-    // sample is taken at the bias of its own clock, which an assertion holds
-    // to the bias of the interval.
-    assign segment_offset = !segment_q[segment].multiples.valid ? '0 :
-        segment_odd_q[segment] ? COHERENT_W'(SEGMENT_OFFSET_ODD) : COHERENT_W'(SEGMENT_OFFSET_EVEN);
+    // Segment sums, restarted and captured with the lanes
     assign segment_next_i = (segment_first_q[segment] ? '0 : segment_sum_q[segment].i) +
-        COHERENT_W'(segment_q[segment].multiples.single_i) + segment_offset;
+        COHERENT_W'(segment_addend_i_q[segment]);
     assign segment_next_q = (segment_first_q[segment] ? '0 : segment_sum_q[segment].q) +
-        COHERENT_W'(segment_q[segment].multiples.single_q) + segment_offset;
+        COHERENT_W'(segment_addend_q_q[segment]);
 
     always_ff @(posedge clk) begin
       segment_sum_q[segment].i <= segment_next_i;
