@@ -119,7 +119,6 @@ module ppy_search_lanes
   logic [NUM_SEGMENTS-1:0] segment_swap_q;
   logic [NUM_SEGMENTS-1:0] segment_first_q;
   logic [NUM_SEGMENTS-1:0] segment_last_q;
-  logic [NUM_SEGMENTS-1:0] segment_shift_q;
   logic [NUM_SEGMENTS-1:0] segment_shadow_shift_q;
   logic [NUM_SEGMENTS-1:0] segment_odd_q;
   logic [TAG_W-1:0] add_tag_q;
@@ -298,14 +297,12 @@ module ppy_search_lanes
         segment_swap_q[segment] <= 1'b0;
         segment_first_q[segment] <= 1'b0;
         segment_last_q[segment] <= 1'b0;
-        segment_shift_q[segment] <= 1'b1;
         segment_shadow_shift_q[segment] <= 1'b0;
       end else begin
         segment_valid_q[segment] <= stage2_valid_q && !flush;
         segment_swap_q[segment] <= stage1_pass_first_q && !flush;
         segment_first_q[segment] <= stage2_valid_q && stage2_interval_first_q && !flush;
         segment_last_q[segment] <= stage2_valid_q && stage2_interval_last_q && !flush;
-        segment_shift_q[segment] <= !(stage2_valid_q && stage2_interval_last_q && !flush);
         segment_shadow_shift_q[segment] <= shadow_shift_q && !flush;
       end
     end
@@ -328,8 +325,6 @@ module ppy_search_lanes
       logic signed [ADDEND_W-1:0] addend_q;
       lane_sum_t total_i;
       lane_sum_t total_q;
-      lane_sum_t capture_up_i;
-      lane_sum_t capture_up_q;
 
       // Replica chains
       if (LANE == NUM_LANES - 1) begin : g_top
@@ -373,22 +368,15 @@ module ppy_search_lanes
       end
 
       // Capture chain, loaded with the last sum of an interval and shifted in
-      // every clock without a load. Zeros enter at the top lane. The load and
-      // the shift are selected by two registers rather than by one and its
-      // inverse, so synthesis maps each bit to a single and-or gate.
-      if (LANE == NUM_LANES - 1) begin : g_capture_top
-        assign capture_up_i = '0;
-        assign capture_up_q = '0;
-      end else begin : g_capture_chain
-        assign capture_up_i = capture_i_q[LANE+1];
-        assign capture_up_q = capture_q_q[LANE+1];
-      end
-
+      // every clock without a load. Zeros enter at the top lane.
       always_ff @(posedge clk) begin
-        capture_i_q[LANE] <= (total_i & {LANE_SUM_W{segment_last_q[segment]}}) |
-            (capture_up_i & {LANE_SUM_W{segment_shift_q[segment]}});
-        capture_q_q[LANE] <= (total_q & {LANE_SUM_W{segment_last_q[segment]}}) |
-            (capture_up_q & {LANE_SUM_W{segment_shift_q[segment]}});
+        if (segment_last_q[segment]) begin
+          capture_i_q[LANE] <= total_i;
+          capture_q_q[LANE] <= total_q;
+        end else begin
+          capture_i_q[LANE] <= (LANE == NUM_LANES - 1) ? '0 : capture_i_q[(LANE+1)%NUM_LANES];
+          capture_q_q[LANE] <= (LANE == NUM_LANES - 1) ? '0 : capture_q_q[(LANE+1)%NUM_LANES];
+        end
       end
     end
 

@@ -18,7 +18,6 @@ module ppy_search_lanes_checker
     input logic [NUM_SEGMENTS-1:0] segment_valid_q,
     input logic [NUM_SEGMENTS-1:0] segment_first_q,
     input logic [NUM_SEGMENTS-1:0] segment_last_q,
-    input logic [NUM_SEGMENTS-1:0] segment_shift_q,
     input logic [NUM_SEGMENTS-1:0] segment_odd_q,
     input logic [NUM_SEGMENTS-1:0] interval_odd_q,
     input logic [$clog2(NUM_LANES):0] unload_left_q
@@ -48,8 +47,6 @@ module ppy_search_lanes_checker
   // is loaded only after the last lane of the interval before has left it
   segments_together :
   assert property (segment_last_q == '0 || segment_last_q == '1);
-  shift_unless_load :
-  assert property (segment_shift_q == ~segment_last_q);
   capture_after_unload :
   assert property (segment_last_q[0] |-> unload_left_q <= 2);
 
