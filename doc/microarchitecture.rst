@@ -1229,7 +1229,7 @@ between passes.
      - one broadcast register per segment for the wiped sample and its triple, the replica codes and the markers
    * - add
      - ``ppy_search_lanes``
-     - 28-bit lane sums and segment sums of I and Q, copied to the capture chain with the last sample of an interval
+     - 27-bit lane sums and 28-bit segment sums of I and Q, copied to the capture chain with the last sample of an interval
    * - unload
      - ``ppy_search_lanes``
      - coherent sum of the lane leaving the capture chain, formed from its lane sum and its segment sum
@@ -1259,29 +1259,39 @@ Lane array
 
 The lanes are most of the search, so each one is kept to a register stage
 for its replica value, an adder and a capture stage for each of I and Q.
-Nothing in a lane multiplies or subtracts. The replica value *r* of a pass
-lies in [-*L*, *L*] and has the parity of *L*, because it is a sum of *L*
-values of ±1 (*L* = 1 in the post-passes). The segment register turns it
-into the lane code *v* = (*r* + *b*) / 2, with the bias *b* = 4 for an even
-*r* and 1 for an odd one, so *v* is 0 to 4. It also holds the wiped sample
-*w* and 3\ *w*, set to zero when no sample is valid. A lane adds *v* × *w*,
-picked from 0, *w*, 2\ *w*, 3\ *w* and 4\ *w*, to its lane sum *A*, and each
-segment adds *w* to its segment sum *W*. Since *r* = 2\ *v* - *b*, the
-coherent sum of the lane is
+Nothing in a lane multiplies, subtracts or extends a sign. The replica value
+*r* of a pass lies in [-*L*, *L*] and has the parity of *L*, because it is a
+sum of *L* values of ±1 (*L* = 1 in the post-passes). The segment register
+turns it into the lane code *v* = (*r* + *b*) / 2, with the bias *b* = 4 for
+an even *r* and 1 for an odd one, so *v* is 0 to 4. It also holds the wiped
+sample *w* and 3\ *w*, set to zero when no sample is valid, and a flag that
+says whether a sample is valid. For every valid sample a lane adds *v* × *w*
++ 512 to its lane sum *A*, with *v* × *w* picked from 0, *w*, 2\ *w*, 3\ *w*
+and 4\ *w*, and each segment adds *w* + 1024 / *b* to its segment sum *W*.
+Since *r* = 2\ *v* - *b*, the offsets cancel and the coherent sum of the
+lane is
 
   *C* = 2\ *A* - *b* × *W*
 
 which the unload stage forms for one lane a clock, with *A* from the capture
 chain and *W* and *b* of the lane's segment. For example, at fold 4 a lane
-with *r* = -2 keeps *v* = 1 and adds *w*, and a lane with *r* = 4 keeps
-*v* = 4 and adds 4\ *w*. The bias is the same for every sample of a segment
-in an interval, which an assertion checks.
+with *r* = -2 keeps *v* = 1 and adds *w* + 512, and a lane with *r* = 4 keeps
+*v* = 4 and adds 4\ *w* + 512. The bias is the same for every sample of a
+segment in an interval, which an assertion checks.
 
-The snapshot holds at most 262,144 samples, so one interval has at most
-that many. With \|*w*\| at most 66 (3 × (14 + 8) for the largest table
-pair) and \|*r*\| and *v* at most 4, \|*C*\| and \|*A*\| stay below
-262,144 × 66 × 4 = 69,206,016. That needs 27 bits and a sign, so the sums
-are 28 bits, and *C* computed modulo 2\ :sup:`28` is exact. A smaller
+The offset keeps the lane addend positive. *v* × *w* is a 10-bit signed
+value, and adding 512 to it only inverts its top bit, which the lane does
+with the segment's valid flag, so a clock without a sample still adds zero.
+Above its tenth bit the lane adder is then an incrementer, about half the
+logic of the sign-extended add it replaces. The segment register carries
+*w* + 1024 / *b* ready for the segment sum, so that sum stays a single add.
+
+The ACQ checks (Search, Commands, in the specification) limit *N* = *T* ×
+nnc to 262,144 samples, so one interval has at most that many. With \|*w*\| at most 66 (3 ×
+(14 + 8) for the largest table pair) and \|*r*\| at most 4, \|*C*\| stays
+below 262,144 × 66 × 4 = 69,206,016. That needs 27 bits and a sign, so *C*
+and *W* are 28 bits and computed modulo 2\ :sup:`28`, which is exact. Only
+2\ *A* enters *C*, so *A* is kept modulo 2\ :sup:`27` in 27 bits. A smaller
 bound would have to use the carrier sequence, which we do not rely on.
 
 The sums have no enable, because a lane adds zero while no sample is valid.
@@ -1293,9 +1303,9 @@ add of the interval before. The first sample then adds to zero, and a clock
 without a sample inside an interval changes nothing. The last add of an
 interval also loads its result into the capture chain, which shifts one
 lane a clock towards lane 0 in every clock without a load, so no counter or
-enable sits in a lane. The unload stage is one register behind
-the chain, so the power unit gets lane 0 one clock after the interval's last
-add and then one lane a clock.
+enable sits in a lane. The unload stage is one register behind the chain,
+so the power unit gets lane 0 one clock after the interval's last add and
+then one lane a clock.
 
 .. list-table::
    :header-rows: 1
@@ -1305,13 +1315,9 @@ add and then one lane a clock.
    * - active and shadow replica codes
      - 3 + 3
    * - lane sums *A*, I and Q
-     - 28 + 28
+     - 27 + 27
    * - capture chain, I and Q
-     - 28 + 28
-
-At 64 lanes ``make synth-unit UNIT=ppy_search UNIT_LANES=64`` maps the whole
-search to 182,371 cells with a worst setup slack of +333.1 ps at the slow
-corner.
+     - 27 + 27
 
 Replica streams
 ~~~~~~~~~~~~~~~
@@ -2115,7 +2121,7 @@ The places where the rule shapes the design:
    * - search peak scanner (``ppy_search_peaks``)
      - the sideband sum and the neighbour compares in separate clocks, and the list update over two clocks
    * - search broadcast (``ppy_search_lanes``)
-     - wiped sample and its triple, replica codes and pass markers registered together once per segment (32 lanes at 512 lanes), then one 28-bit add a lane
+     - wiped sample and its triple, replica codes and pass markers registered together once per segment (32 lanes at 512 lanes), then one 27-bit add a lane
 
 Nothing in the RTL divides a signal. A modulo is always a compare and subtract
 against a constant or a per-slot length (the mask index modulo 33, the chip
