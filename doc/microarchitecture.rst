@@ -1319,6 +1319,10 @@ then one lane a clock.
    * - capture chain, I and Q
      - 27 + 27
 
+At 64 lanes ``make synth-unit UNIT=ppy_search UNIT_LANES=64`` maps the whole
+search to 151,944 cells and 66 macros with a worst setup slack of +492.5 ps
+at the slow corner.
+
 Replica streams
 ~~~~~~~~~~~~~~~
 
