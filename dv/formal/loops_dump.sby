@@ -2,6 +2,8 @@
 # order: unbounded proof (k-induction) of slots, level and ready
 # payload: bounded check of the dump read after every pop, with a marker payload, depth 16
 # reach: cover of a followed dump read (first at step 4), depth 14
+# SYNTHESIS is undefined (read_slang defines it), so the RAM wrappers are
+# their flop models rather than macro tiles that the proof has no model of.
 [tasks]
 order
 payload
@@ -19,9 +21,9 @@ reach: depth 14
 smtbmc yices
 
 [script]
-order: read_slang -DSYNTHESIS -G CHECK_DATA=0 ppy_pkg.sv ppy_loops_pkg.sv ppy_ram_1r1w.sv ppy_ram_1p.sv ppy_loop_fifo.sv ppy_loop_engine_stub.sv ppy_loops.sv ppy_loops_dump_formal.sv --top ppy_loops_dump_formal
-payload: read_slang -DSYNTHESIS -G CHECK_DATA=1 ppy_pkg.sv ppy_loops_pkg.sv ppy_ram_1r1w.sv ppy_ram_1p.sv ppy_loop_fifo.sv ppy_loop_engine_stub.sv ppy_loops.sv ppy_loops_dump_formal.sv --top ppy_loops_dump_formal
-reach: read_slang -DSYNTHESIS -G CHECK_DATA=1 ppy_pkg.sv ppy_loops_pkg.sv ppy_ram_1r1w.sv ppy_ram_1p.sv ppy_loop_fifo.sv ppy_loop_engine_stub.sv ppy_loops.sv ppy_loops_dump_formal.sv --top ppy_loops_dump_formal
+order: read_slang -U SYNTHESIS -G CHECK_DATA=0 ppy_pkg.sv ppy_loops_pkg.sv ppy_ram_1r1w.sv ppy_ram_1p.sv ppy_loop_fifo.sv ppy_loop_engine_stub.sv ppy_loops.sv ppy_loops_dump_formal.sv --top ppy_loops_dump_formal
+payload: read_slang -U SYNTHESIS -G CHECK_DATA=1 ppy_pkg.sv ppy_loops_pkg.sv ppy_ram_1r1w.sv ppy_ram_1p.sv ppy_loop_fifo.sv ppy_loop_engine_stub.sv ppy_loops.sv ppy_loops_dump_formal.sv --top ppy_loops_dump_formal
+reach: read_slang -U SYNTHESIS -G CHECK_DATA=1 ppy_pkg.sv ppy_loops_pkg.sv ppy_ram_1r1w.sv ppy_ram_1p.sv ppy_loop_fifo.sv ppy_loop_engine_stub.sv ppy_loops.sv ppy_loops_dump_formal.sv --top ppy_loops_dump_formal
 prep -top ppy_loops_dump_formal
 setundef -undriven -anyseq
 

@@ -21,6 +21,8 @@ module ppy_loop_engine
     input  logic         [TCOH_SAMPLES_W-1:0] start_samples,
     input  logic         [TCOH_SAMPLES_W-1:0] start_next_samples,
     input  logic         [              20:0] start_spacing_product,
+    input  logic                              start_boc,
+    input  logic         [       EPOCH_W-1:0] start_shortfall,
     input  logic         [              31:0] start_ratio,
     input  logic                              start_wiped,
     input  logic                              start_truncated,
