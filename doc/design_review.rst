@@ -10,7 +10,10 @@ marked L1 a fault found in later work on the search, in the same form. The
 changes those rows brought, and the lane array that adds instead of
 multiplying, were reviewed again in the same way, and the rows marked R4
 are what that review found. The lane array and the block schedule gave no
-fault.
+fault. The fixes of R4, and the area rework of the correlator, host, channel
+manager, loops and search, were reviewed once more, and the rows marked R5
+are what that review found. It showed no fault in the RTL's logic or
+arithmetic.
 
 .. list-table::
    :header-rows: 1
@@ -314,3 +317,27 @@ fault.
      - The example's figures were recomputed with the bin words, code
        refinement and handoff functions of the reference model of
        ``test-search``. No directed test runs this ACQ.
+   * - R5-1
+     - With the loop state and dump FIFO on RAM macros at every size, the
+       proof of the loops dump FIFO read the wrapper's macro tiles, which it
+       has no model of, and its engine stand-in lacked the engine's two new
+       ports. The proof stopped at elaboration, so nothing showed that no
+       dump is lost or duplicated.
+     - medium
+     - The stand-in has the new ports, and the proof reads the RTL with
+       ``SYNTHESIS`` undefined, so the RAMs are the wrapper's flop models.
+     - ``make formal`` (``loops_dump`` order, payload and reach).
+   * - R5-2
+     - Every simulation and proof uses the flop model of ``ppy_ram_1r1w``,
+       while the synthesized design puts the loop state, the dump FIFO, the
+       host command queue, the search ACQ queue, acknowledgment FIFO and
+       handoff store, and the power banks in macros. The rules that read
+       data holds only in the clock after ``read_en`` and that a read and a
+       write of one address return the old word are not exercised against
+       the tiles.
+     - low
+     - None yet. Every consumer was read and uses the read data only in
+       that clock. A behavioural model of the tiles with both rules, used
+       in the proofs and one simulation build, would close it. It is a
+       known issue.
+     - None.
