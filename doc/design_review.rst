@@ -32,8 +32,7 @@ arithmetic.
      - 16-bit ACQ tags. A TRK whose tag is not in the result table is
        rejected with ``TAG_NOT_FOUND``.
      - ``tb-acq_tag`` (TRK before the result record is rejected, after it
-       accepted). It fails on a peak-list check of the same record, see
-       the known issues. Handoff lookups by tag in ``test-search``.
+       accepted). Handoff lookups by tag in ``test-search``.
    * - DR-2
      - With a 4.092 MHz IF and D = 40 the snapshot integrate-and-dump has
        nulls at multiples of 1.023 MHz and erases the signal.
