@@ -43,9 +43,10 @@ block through AXI4-Lite registers and a command queue.
   tables of up to 16,383 chips, and coherent intervals of whole code periods.
 - Loops in hardware: Costas and four-quadrant PLL discriminators, FLL assist,
   normalized early-minus-late DLL with its gain corrected for the programmed
-  tap spacing, gains derived from Bn and T up to Bn·T = 0.5, and updates
-  scaled to the interval they govern, so tcoh and bandwidth changes keep the
-  NCO words continuous.
+  tap spacing and for BPSK or BOC replicas, gains derived from Bn and T up to
+  Bn·T = 0.5, and updates scaled to the interval they govern, including an
+  interval cut short by a swap, so tcoh and bandwidth changes keep the NCO
+  words continuous.
 - Reconfiguration of one channel at a code or secondary epoch while the
   others run untouched, with generations on every record, and LATCH of every
   channel on one sample.
@@ -68,21 +69,23 @@ and `doc/design_review.rst` lists the review findings with their tests.
 | command | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout-size builds |
-| `make test` | every unit and top-level test of `dv/tests/cases/suite.txt` (directed tests, nine constrained-random seeds, the search targets), ending with `N passed, M failed` |
+| `make test` | every unit and top-level test of `dv/tests/cases/suite.txt` (directed tests, eleven constrained-random runs, the search targets), ending with `N passed, M failed` |
 | `make elab` | Yosys reads the full design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy and runs its test, and runs the equivalence proof of each survivor |
 | `make formal` | SymbiYosys proofs of the ingress FIFO (including progress), command queue, register push, loops dump FIFO, code memory arbiter, record path and sync pool ownership |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points |
-| `make load`, `make search-targets`, `make sync-rate`, `make pll-variance` | the measured targets below |
+| `make load`, `make search-targets`, `make sync-rate`, `make pll-variance`, `make test-loops-*`, `make loop-response` | the measured targets below |
 | `make tb-long-sync_l5q_real`, `make tb-long-sync_e5aq_real`, `make tb-long-sync_l1c_full` | sync at real code lengths, too long for CI |
 | `make synth`, `make synth-unit UNIT=<module>`, `make pnr`, `make pnr-unit UNIT=<module>` | synthesis, timing and layout on ASAP7, see `syn/README.rst` |
 
 The test command is `make test`. CI (`.ci/run`) runs lint, elab, formal,
-mutants, test and coverage. It runs the tests as `make test TB_COVERAGE=1`,
+test, coverage and mutants. It runs the tests as `make test TB_COVERAGE=1`,
 which runs the same tests on the coverage builds and leaves their data for
-`make coverage COV_REUSE=1`, so every top-level test runs once. It needs
-Verilator, slang, Yosys with eqy and SymbiYosys, z3, and `FLOW_HOME`
-pointing at the OpenROAD flow with the ASAP7 platform.
+`make coverage COV_REUSE=1`, so every top-level test runs once. Compiled
+objects are cached with ccache, so a mutant build compiles only what its
+fault changes. CI needs Verilator, slang, Yosys with eqy and SymbiYosys, z3,
+ccache, and `FLOW_HOME` pointing at the OpenROAD flow with the ASAP7
+platform.
 
 ## Measured results
 
@@ -93,9 +96,20 @@ pointing at the OpenROAD flow with the ASAP7 platform.
 | search cycles against the pass formula (main passes) | within 3% | +2.33% (175,872 against 171,864, one refinement pass included) | `make search-targets` |
 | secondary sync correct-acquisition rate against the NumPy model, 72 points | within 0.02 | largest difference 0.005 (15 dB-Hz, K = 3, 25 bits) | `make sync-rate` |
 | PLL phase-error variance against the thermal-noise formula, 10 Hz, 20 ms, wiped pilot | within 15% | 6 of 8 points; the two 25 dB-Hz points with a 2 Hz DLL miss (see the known issues) | `make pll-variance` |
-| DLL noise bandwidth, early and late one chip and half a chip apart | within 3% of Bn | 0.981 to 1.001 of Bn at Bn·T = 0.01, 0.2 and 0.5 | `make test-loops` |
-| handoff code phase, BPSK, sub-lane offsets | within a quarter chip | 0.136 chip at spc 1, 0.053 chip at spc 2 (largest) | `make tb-acq_handoff_sweep1`, `make tb-acq_handoff_sweep2` |
-| line and branch coverage of the RTL | 90% | 98.5% of lines, 98.0% of branches; 254 of 504 cover-point bins hit | `make coverage` |
+| PLL and DLL noise bandwidth at Bn·T = 0.01, 0.2 and 0.5 | within 3% of Bn | PLL 1.001 to 1.003, DLL 1.000 to 1.006 of Bn | `make test-loops-main` |
+| DLL noise bandwidth, early and late half a chip apart | within 3% of Bn | 1.000 to 1.007 of Bn | `make test-loops-dll-spacing` |
+| BOC(1,1) DLL noise bandwidth, early spacing 0.05 and 0.1 chip | within 3% of Bn | 0.999 to 1.014 of Bn | `make test-loops-boc-spacing` |
+| PLL and DLL noise bandwidth with the one-block update lag, 31.875 Hz on 2,046 samples and at 1 ms | within 3% of Bn | PLL 0.995 to 1.002, DLL 1.004 to 1.027 of Bn | `make test-loops-update-lag` |
+| carrier word after a bandwidth RECFG cut 1 ms into a 20 ms and a 100 ms interval, 51 Hz/s | within the run without the RECFG (0.0081 Hz and 0.0210 Hz) | 0.0024 Hz and 0.0047 Hz | `make test-loops-truncated-swap` |
+| handoff code phase, BPSK, sub-lane offsets | within a quarter chip | 0.136 chip at spc 1, 0.053 chip at spc 2, 0.129 chip across the code wrap (largest) | `make tb-acq_handoff_sweep1`, `make tb-acq_handoff_sweep2`, `make tb-acq_handoff_wrap` |
+| line and branch coverage of the RTL | 90% | @COVERAGE@ | `make coverage` |
+| search cost a lane, 64 to 128 lanes | at most 600 cells | 554.4 cells ((187,425 - 151,944) / 64) | `make synth-unit UNIT=ppy_search UNIT_LANES=64` and `UNIT_LANES=128` |
+
+The FLL-assisted carrier loop has no target of its own. A 10 Hz PLL with a
+5 Hz FLL measures 13.21 Hz of noise bandwidth at 1 ms and 16.02 Hz at 20 ms
+(`make test-loops-main`), against 12.97 Hz and 16.04 Hz for the linearized
+loop with the same gains (`make loop-response`), and both closed loops are
+stable.
 
 The sync-rate run was made before the pool-ownership assertions were added
 to the sync unit's checker. The unit's logic has not changed since, and the
@@ -103,79 +117,87 @@ run was not repeated (it takes about 44 CPU-minutes).
 
 Synthesis with the stock OpenROAD flow, slow corner, synthesized netlist
 with ideal clocks and no wires, at 409.2 MHz (2,444 ps). The top level at
-the layout size, `make synth-unit UNIT=ppy_top UNIT_CHANNELS=8 UNIT_LANES=64`:
+the layout size, `make synth-unit UNIT=ppy_top UNIT_CHANNELS=8 UNIT_LANES=64`,
+took 25 minutes at 1.2 GB:
 
 | instance | cells | area (um²) | macros | budget (cells) |
 | --- | --- | --- | --- | --- |
-| u_search | 180,078 | 68,615.4 | 64 | 60,000 outside the lanes, 600 a lane |
-| u_correlator | 54,575 | 8,739.9 | 14 | 40,000 |
-| u_loops | 46,538 | 7,533.4 | 13 | 40,000 |
-| u_host | 40,201 | 7,736.1 | 8 | 25,000 |
-| u_chan_mgr | 31,037 | 5,069.0 | 7 | 30,000 |
-| u_sec_sync | 22,048 | 6,930.3 | 12 | |
+| u_search | 122,576 | 72,752.2 | 33 | 600 a lane and 60,000 outside the lanes, so 98,400 |
+| u_correlator | 41,171 | 6,786.9 | 14 | 40,000 |
+| u_loops | 38,834 | 6,787.1 | 20 | 40,000 |
+| u_chan_mgr | 27,397 | 4,641.6 | 7 | 30,000 |
+| u_host | 23,124 | 5,510.2 | 13 | 25,000 |
+| u_sec_sync | 22,996 | 7,019.0 | 12 | |
 | u_code_mem | 18,597 | 28,107.5 | 38 | |
 | u_ingress | 5,163 | 1,244.2 | 2 | |
-| ppy_top | 398,237 | 133,975.9 | 158 | |
+| ppy_top | 299,858 | 132,848.7 | 139 | |
 
-The worst setup slack is +471.4 ps with no failing endpoint, on a path
-inside the loop engine. Before this release the same run gave 502,134
-cells, 144,456 um² and -502.3 ps, with 65 failing endpoints on the path from
-the search into the code memory.
+The worst setup slack is +542.5 ps with no failing endpoint. The previous
+release gave 398,237 cells and +471.4 ps in the same run. At 554.4 cells a
+lane the search spends 35,482 cells in its lanes and 87,094 outside them.
 
-The full size (48 channels, 512 lanes), `make synth`, took 58 minutes of
-synthesis at 2.3 GB peak memory:
+@FULL@
 
-| instance | cells | area (um²) | macros |
-| --- | --- | --- | --- |
-| u_search | 440,869 | 109,871.8 | 72 |
-| u_chan_mgr | 94,347 | 14,279.6 | 7 |
-| u_sec_sync | 60,301 | 21,309.8 | 4 |
-| u_correlator | 54,377 | 9,876.5 | 10 |
-| u_host | 43,532 | 7,890.2 | 8 |
-| u_loops | 37,331 | 10,297.8 | 12 |
-| u_code_mem | 18,561 | 28,105.0 | 38 |
-| u_ingress | 5,396 | 1,269.2 | 2 |
-| ppy_top | 754,714 | 202,899.9 | 153 |
-
-The worst setup slack is +468.9 ps with no failing endpoint, again inside
-the loop engine.
-
-Units on their own, where they were rerun after this release's changes:
+Units on their own after this release's changes:
 
 | unit | size | worst setup slack | cells | make target |
 | --- | --- | --- | --- | --- |
-| ppy_loops | 48 channels | +389.0 ps | 37,398 | `make synth-unit UNIT=ppy_loops` |
-| ppy_chan_mgr | 8 channels | +297.1 ps | 30,693 | `make synth-unit UNIT=ppy_chan_mgr UNIT_CHANNELS=8 UNIT_LANES=64` |
-| ppy_search | 64 lanes | +456.4 ps | 178,863 | `make synth-unit UNIT=ppy_search UNIT_LANES=64` |
-| ppy_search | 128 lanes | +484.9 ps | 241,991 | `make synth-unit UNIT=ppy_search UNIT_LANES=128` |
+| ppy_correlator | 8 channels | +907.3 ps | 39,782 | `make synth-unit UNIT=ppy_correlator UNIT_CHANNELS=8 UNIT_LANES=64` |
+| ppy_loops | 8 channels | +601.2 ps | 39,078 | `make synth-unit UNIT=ppy_loops UNIT_CHANNELS=8 UNIT_LANES=64` |
+| ppy_loops | 48 channels | +643.9 ps | 39,024 | `make synth-unit UNIT=ppy_loops` |
+| ppy_host | 8 channels | +923.2 ps | 22,933 | `make synth-unit UNIT=ppy_host UNIT_CHANNELS=8 UNIT_LANES=64` |
+| ppy_chan_mgr | 8 channels | +432.3 ps | 27,661 | `make synth-unit UNIT=ppy_chan_mgr UNIT_CHANNELS=8 UNIT_LANES=64` |
+| ppy_chan_mgr | 48 channels | +450.9 ps | 93,566 | `make synth-unit UNIT=ppy_chan_mgr UNIT_CHANNELS=48 UNIT_LANES=64` |
+| ppy_search | 64 lanes | +492.5 ps | 151,944 | `make synth-unit UNIT=ppy_search UNIT_LANES=64` |
+| ppy_search | 128 lanes | +393.9 ps | 187,425 | `make synth-unit UNIT=ppy_search UNIT_LANES=128` |
 
-The channel manager figure predates a one-line change to the generation
-that its descriptor rejects carry.
+The two search runs are of the lane array as released with the power banks
+in macros, but before the rest of the search was cut down, so the top-level
+figure above is the one for the released search. The 48-channel loops run
+predates a change of one clamp constant.
 
 One unit has been taken through layout, from the same config and SDC:
 `make pnr-unit UNIT=ppy_ingress` (4,930 cells) routes with no router DRC
 violation, with a worst setup slack of +1,378.6 ps at the slow corner and a
 worst hold slack of +7.9 ps at the fast corner, at 3.5 GB peak memory.
+`make pnr-unit UNIT=ppy_code_mem` failed twice in clock-tree synthesis, see
+the known issues.
 
 ## Known issues
 
-- The second review of this release's changes found three faults in the
-  loop arithmetic that are not fixed (rows R4-1 to R4-3 of the design
-  review). A truncated dump advances the carrier frequency by a whole
-  interval's rate, so a code-epoch RECFG inside a long interval under a
-  Doppler rate steps the frequency (0.97 Hz at 51 Hz/s and tcoh 20 ms). The
-  DLL spacing factor fits BPSK, so a BOC channel's code loop runs at several
-  times its bandwidth at close spacings. The gain table ignores the
-  one-block lag of an update, which matters at short intervals (2.88 times
-  Bn at Bn·T = 0.5 with a 2,046-sample interval). Tests for these are not
-  written yet.
+- Area against the budgets at 8 channels and 64 lanes, from the top-level
+  run above. The search outside its lanes is about 87,000 cells against
+  60,000, after a second attempt that moved its queues, result values, power
+  banks and snapshot halves into RAM macros and shared its adders. The
+  correlator is 41,171 cells in the top-level run against 40,000 (39,782 on
+  its own), after its first rework. The channel manager at 48 channels is
+  still about 94,000 cells, because its per-channel control state is in
+  flops.
+- `make pnr` at 8 channels and 64 lanes was not run, because the design is
+  about 300,000 cells there and these machines route about 30,000 cells an
+  hour and need 18 GB for 60,000. The layout goes unit by unit with
+  `make pnr-unit`, and only `ppy_ingress` has been laid out.
+  `make pnr-unit UNIT=ppy_code_mem` failed twice in clock-tree synthesis: the
+  hold repair of its input paths hit the flow's limit of buffers (3,680
+  endpoints, worst -624 ps), and with the limit raised to 60% the 8,803 hold
+  buffers could not be placed. `make pnr-unit UNIT=ppy_sec_sync` passed
+  clock-tree synthesis after 4,172 hold buffers and global routing, and was
+  still in detailed routing (5,267 violations after the first pass) when
+  this release was made.
+- The full-size `make synth` figures above are of the previous release;
+  @FULLNOTE@
+- CI does not fit 60 minutes on two cores, and `taskset -c 0,1 bash .ci/run`
+  has not been run. From pieces measured under load the projection is about
+  113 minutes, most of it the top-level tests and their coverage builds. The
+  compiler cache, the longest-first order and the proof of M31 took about 20
+  minutes off the projection. Fitting needs fewer top-level CPU-minutes.
 - PLL variance at 25 dB-Hz with a 2 Hz DLL is 1.190 (95% interval 1.157 to
   1.224) and 1.160 (1.139 to 1.182) times the formula against a 15% limit,
   at Doppler rates of 0 and -1 Hz/s (`make pll-variance`, listed as the
   known failure `pll_variance`). The DLL leaves 0.059 chip rms of code
   error, which takes 0.41 dB off the prompt. The six other points pass.
 - Across a tcoh change from 20 to 100 ms at 51 Hz/s the carrier phase error
-  reaches 14.8 degrees, against 0.08 degrees in the same run without the
+  reaches 14.78 degrees, against 0.08 degrees in the same run without the
   change (`make test-loops-continuity`, the known failure
   `loops_continuity`). This is the transient ρ (T_new² - T_old²) / 12 of a
   carrier NCO whose frequency is constant over an interval, which the loop
@@ -184,66 +206,62 @@ worst hold slack of +7.9 ps at the fast corner, at 3.5 GB peak memory.
   rate estimate was not tried.
 - `tb-loop_continuity` uses a 0.1 ms code and three times the bandwidths to
   fit in CI, and the loop is still pulling in during the run, so it only
-  catches a step above about 41 degrees.
-- The FLL-assisted PLL (10 Hz with a 5 Hz FLL) gives 8,994 Hz at 1 ms and
-  41.82 Hz at 20 ms by the impulse method of `make test-loops`, the same as a
-  real-arithmetic model of the filter. These cannot be the noise bandwidth
-  of a working loop, so the method does not fit the FLL path and the
-  assisted loop remains uncharacterized. Whether the assist is stable at
-  these settings has not been checked.
-- Area against the budgets at 8 channels and 64 lanes, from the top-level
-  run above: the search outside its lanes (about 117,000 cells if the
-  lanes take 986 cells each, against 60,000), the correlator (54,575 against
-  40,000), the host (40,201 against 25,000), the channel manager (31,037
-  against 30,000) and the loops (46,538 against 40,000) are over. The loops
-  meet the budget on their own at 48 channels (37,398 cells), where the
-  channel state is a RAM macro. The correlator and host have not been
-  reworked for area yet. The lane
-  array's own figure of at most 600 cells a lane (the difference of
-  `make synth-unit UNIT=ppy_search` at 128 and 64 lanes over 64) is missed:
-  241,991 cells at 128 lanes against 178,863 at 64 lanes give 986 cells a
-  lane (about 1,770 before the lanes stopped multiplying).
-- `make pnr` at 8 channels and 64 lanes was not run. The design is about
-  395,000 cells there, and these machines route about 30,000 cells an hour
-  and need 18 GB for 60,000, so the layout goes unit by unit with
-  `make pnr-unit`. Only `ppy_ingress` has been laid out.
-- CI was not timed on two cores, and it will not fit 60 minutes there: the
-  top-level tests alone are about 95 CPU-minutes and the formal proofs
-  about 60. On eight cores, in a run that was not timed in one piece, lint
-  and elab took 1 minute each, formal 2, mutants 18 and the tests 19 with
-  their models already built, and coverage under a minute.
-- 250 of the 504 cover-point bins are not hit. Most are crosses that the
-  plain crosses cannot exclude (an illegal SYNC length against every K, for
-  example), and the rest are cases the random traffic does not reach yet,
-  such as a swap at a secondary epoch that truncates an interval.
+  catches a step above about 41 degrees. The truncated-interval case is
+  tested at unit level only.
+- The DLL spacing factor for BOC channels fits the BOC(1,1) chips. The
+  BOC(6,1) chips of a TMBOC replica change the discriminator slope with the
+  spacing, so the TMBOC code-loop bandwidth is not specified.
+- The DLL at 31.875 Hz on a 2,046-sample interval measures 1.027 to 1.028
+  times Bn (`make test-loops-update-lag`), within 0.3% of the 3% limit,
+  against 1.003 for the same loop in real arithmetic. The cause is not
+  known.
+- With FLL assist on, the carrier loop runs above the PLL's Bn: 13.2 Hz at
+  1 ms and 16.0 Hz at 20 ms for a 10 Hz PLL with a 5 Hz FLL. The gains do
+  not correct for the assist.
+- Every simulation and proof uses the flop model of the two-port RAM
+  wrapper, while the synthesized design puts the loop state, the loops dump
+  FIFO, the host command queue and the search's queues, handoff store and
+  power banks in macros. The macro's read timing and read-during-write
+  behaviour are not exercised against the tiles (design review R5-2).
+- The model checks command timing against the block schedule to within
+  about 3 samples, but only while no OVERFLOW record waits. Near a full ring
+  an acknowledgment can wait without bound, and the checks hold from below
+  only. The start of the wipe's BUSY window after a sync result keeps a
+  one-block margin, because the clock of the result cannot be seen at the
+  ports.
+- The random runs now drop records in ring-full stretches
+  (`tb-random_drop1`, `tb-random_drop2`), but no run has yet dropped a SWAP
+  record, so the model's inference of a swap from later generations has not
+  been exercised. The testbench holds command pushes over a drop stretch, so
+  a dropped acknowledgment is never produced and not followed.
+- @COVERNOTE@
 - `make tb-long-sync_l1c_full` (L1C pilot, 1,800-bit secondary code,
   K = 1) has not been run to completion, because the job is 18 s of signal,
   about 50 to 80 hours of simulation. `make tb-long-sync_l5q_real` (168 ms
   of signal, 43 minutes) and `make tb-long-sync_e5aq_real` (230 ms, 57
-  minutes) pass. The tie of secondary peaks at delays 0 and N-1 is tested in
-  the sync unit test only.
-- The model bounds the BUSY, NOT_WIPED and SYNC_TCOH windows exactly from
-  below but by 700 samples from above. The block schedule that would make
-  the upper edge exact is now in the specification, but the model does not
-  use it yet.
-- The random runs stop ring-full stretches short of record drops, because
-  the channel model cannot follow generations across a dropped SWAP record.
-  Drops are covered by the directed ring tests.
+  minutes) pass.
 - The code refinement at one sample a chip has about 0.11 chip of margin
   for noise. At 53 dB-Hz with nnc 2 a sweep reached 0.242 chip when noise
   flipped the sign of the refinement once. The sweeps in `make test` run at
-  60 dB-Hz with nnc 4.
+  60 dB-Hz with nnc 4. The worked example of the code refinement in the
+  microarchitecture is not run as a directed test.
 - The proofs of the record path (depth 22 for order and 12 for payload) and
   of the sync pool ownership (depth 30) are bounded. The payload check does
   not reach the read-pointer wrap and the ingress sample check (depth 21)
-  does not reach the slot reuse, and both rest on other proofs.
+  does not reach the slot reuse, and both rest on other proofs. The abc pdr
+  engine gave no result on the record order and the ingress samples within
+  20 and 12 minutes.
 - Mutant M23 (a reset value in the search replica) cannot be seen at the
   search's ports and is caught by a reset-state check of internal signals in
-  `test-search`. The proof of M21 covers 8 channels, not 48. M31 is waived
-  as equivalent by reasoning, without a proof.
+  `test-search`. The proof of M21 covers 8 channels, not 48.
 - A sample offered in the two front-end clocks after a core reset is
   asserted is lost without a gap mark.
-- The search's handoff correction over several code wraps has no test.
+- A handoff correction of more than one code period cannot occur, because
+  TRK rejects a code rate above len × 2²² with `BAD_RATE`, which limits the
+  correction to about 3% of a period.
 - Secondary correlation takes ceil(Ns / 16) × (Ns + 16) clocks, 205,208 for
   1,800 bits, where the plan counted Ns² / 16 (202,500).
 - The ingress FIFO-full path cannot be reached from the ports.
+- The search's answer to a handoff lookup by tag comes from a RAM through a
+  select, so it is one more search output that is not driven straight from a
+  register (listed under Interfaces between units in the microarchitecture).
