@@ -102,7 +102,7 @@ platform.
 | PLL and DLL noise bandwidth with the one-block update lag, 31.875 Hz on 2,046 samples and at 1 ms | within 3% of Bn | PLL 0.995 to 1.002, DLL 1.004 to 1.027 of Bn | `make test-loops-update-lag` |
 | carrier word after a bandwidth RECFG cut 1 ms into a 20 ms and a 100 ms interval, 51 Hz/s | within the run without the RECFG (0.0081 Hz and 0.0210 Hz) | 0.0024 Hz and 0.0047 Hz | `make test-loops-truncated-swap` |
 | handoff code phase, BPSK, sub-lane offsets | within a quarter chip | 0.136 chip at spc 1, 0.053 chip at spc 2, 0.129 chip across the code wrap (largest) | `make tb-acq_handoff_sweep1`, `make tb-acq_handoff_sweep2`, `make tb-acq_handoff_wrap` |
-| line and branch coverage of the RTL | 90% | @COVERAGE@ | `make coverage` |
+| line and branch coverage of the RTL | 90% | 98.3% of lines, 98.1% of branches; 260 of 504 cover-point bins hit, 123 excluded as unable to occur with a reason each | `make coverage` |
 | search cost a lane, 64 to 128 lanes | at most 600 cells | 554.4 cells ((187,425 - 151,944) / 64) | `make synth-unit UNIT=ppy_search UNIT_LANES=64` and `UNIT_LANES=128` |
 
 The FLL-assisted carrier loop has no target of its own. A 10 Hz PLL with a
@@ -136,7 +136,23 @@ The worst setup slack is +542.5 ps with no failing endpoint. The previous
 release gave 398,237 cells and +471.4 ps in the same run. At 554.4 cells a
 lane the search spends 35,482 cells in its lanes and 87,094 outside them.
 
-@FULL@
+The full size (48 channels, 512 lanes), `make synth`, took 47 minutes at
+2.4 GB:
+
+| instance | cells | area (um²) | macros |
+| --- | --- | --- | --- |
+| u_search | 365,378 | 113,020.0 | 39 |
+| u_chan_mgr | 92,525 | 14,042.8 | 7 |
+| u_sec_sync | 60,301 | 21,309.8 | 4 |
+| u_correlator | 39,577 | 7,759.9 | 10 |
+| u_loops | 39,200 | 8,619.5 | 15 |
+| u_host | 22,815 | 5,494.7 | 13 |
+| u_code_mem | 18,597 | 28,107.5 | 38 |
+| u_ingress | 5,396 | 1,269.2 | 2 |
+| ppy_top | 643,789 | 199,623.3 | 128 |
+
+The worst setup slack is +520.1 ps with no failing endpoint. The previous
+release gave 754,714 cells and +468.9 ps.
 
 Units on their own after this release's changes:
 
@@ -156,10 +172,16 @@ in macros, but before the rest of the search was cut down, so the top-level
 figure above is the one for the released search. The 48-channel loops run
 predates a change of one clamp constant.
 
-One unit has been taken through layout, from the same config and SDC:
-`make pnr-unit UNIT=ppy_ingress` (4,930 cells) routes with no router DRC
-violation, with a worst setup slack of +1,378.6 ps at the slow corner and a
-worst hold slack of +7.9 ps at the fast corner, at 3.5 GB peak memory.
+Two units have been taken through layout, from the same config and SDC,
+each routed with no router DRC violation:
+
+| unit | cells after layout | setup slack, slow / fast | hold slack, slow / fast | peak memory | make target |
+| --- | --- | --- | --- | --- | --- |
+| ppy_ingress | 4,930 | +1,378.6 / +1,559.7 ps | not recorded / +7.9 ps | 3.5 GB | `make pnr-unit UNIT=ppy_ingress` |
+| ppy_sec_sync | 26,643 | +990.6 / +1,364.8 ps | +75.0 / +1.9 ps | 9.4 GB | `make pnr-unit UNIT=ppy_sec_sync` |
+
+The sync unit took 3 hours 5 minutes on a loaded machine, with 4,172 hold
+buffers on its input paths (see `syn/README.rst`).
 `make pnr-unit UNIT=ppy_code_mem` failed twice in clock-tree synthesis, see
 the known issues.
 
@@ -171,26 +193,26 @@ the known issues.
   banks and snapshot halves into RAM macros and shared its adders. The
   correlator is 41,171 cells in the top-level run against 40,000 (39,782 on
   its own), after its first rework. The channel manager at 48 channels is
-  still about 94,000 cells, because its per-channel control state is in
-  flops.
+  92,525 cells in the full-size run, because its per-channel control state
+  is in flops.
 - `make pnr` at 8 channels and 64 lanes was not run, because the design is
   about 300,000 cells there and these machines route about 30,000 cells an
   hour and need 18 GB for 60,000. The layout goes unit by unit with
-  `make pnr-unit`, and only `ppy_ingress` has been laid out.
+  `make pnr-unit`, and `ppy_ingress` and `ppy_sec_sync` have been laid out.
   `make pnr-unit UNIT=ppy_code_mem` failed twice in clock-tree synthesis: the
   hold repair of its input paths hit the flow's limit of buffers (3,680
-  endpoints, worst -624 ps), and with the limit raised to 60% the 8,803 hold
-  buffers could not be placed. `make pnr-unit UNIT=ppy_sec_sync` passed
-  clock-tree synthesis after 4,172 hold buffers and global routing, and was
-  still in detailed routing (5,267 violations after the first pass) when
-  this release was made.
-- The full-size `make synth` figures above are of the previous release;
-  @FULLNOTE@
+  endpoints, worst -624 ps), and with the limit raised to 60% in a trial
+  flow setting, which is not kept, the 8,803 hold buffers could not be
+  placed. The other units (correlator, loops, channel
+  manager, host and search) have not been laid out.
 - CI does not fit 60 minutes on two cores, and `taskset -c 0,1 bash .ci/run`
-  has not been run. From pieces measured under load the projection is about
-  113 minutes, most of it the top-level tests and their coverage builds. The
-  compiler cache, the longest-first order and the proof of M31 took about 20
-  minutes off the projection. Fitting needs fewer top-level CPU-minutes.
+  has not been run. On eight cores shared with a full-size synthesis and a
+  unit layout, the whole run took 74 minutes and 263 CPU-minutes (lint 1,
+  elab 1, formal 3, test with its coverage builds 58, coverage 2 and mutants
+  7 minutes). From pieces measured under load the two-core projection is
+  about 113 minutes, most of it the top-level tests and their coverage
+  builds. The compiler cache brought the mutants from 18 to 7 minutes.
+  Fitting needs fewer top-level CPU-minutes.
 - PLL variance at 25 dB-Hz with a 2 Hz DLL is 1.190 (95% interval 1.157 to
   1.224) and 1.160 (1.139 to 1.182) times the formula against a 15% limit,
   at Doppler rates of 0 and -1 Hz/s (`make pll-variance`, listed as the
@@ -234,7 +256,20 @@ the known issues.
   record, so the model's inference of a swap from later generations has not
   been exercised. The testbench holds command pushes over a drop stretch, so
   a dropped acknowledgment is never produced and not followed.
-- @COVERNOTE@
+- 121 of the 381 cover-point bins that can occur are not hit: mid- and
+  long-code SYNC with K above 2 or 1 (jobs too long for the suite), a swap
+  at a secondary epoch, including one that truncates an interval, some
+  error statuses (such as `BAD_BANDWIDTH`, `BAD_REF_TIME` and the capture
+  error) and resets during some activities.
+- `tb-random_s2`, which passed before this release, now fails and is listed
+  as a known failure. The model expects the restart swap of a SYNC on
+  channel 4 at sample 137,211, before a TRK of the same channel that starts
+  at block 134, so it expects the TRK's acknowledgment with generation 4.
+  The RTL commits the TRK first, cancels the pending swap and acknowledges
+  generation 3. The model now places commands against the block schedule,
+  and the channel manager's checks now take 39 clocks instead of 4.
+  Whether the model's ordering of an accepted TRK against a pending swap or
+  the RTL's timing is wrong has not been settled.
 - `make tb-long-sync_l1c_full` (L1C pilot, 1,800-bit secondary code,
   K = 1) has not been run to completion, because the job is 18 s of signal,
   about 50 to 80 hours of simulation. `make tb-long-sync_l5q_real` (168 ms
