@@ -1407,9 +1407,12 @@ then one lane a clock.
    * - capture chain, I and Q
      - 27 + 27
 
-At 64 lanes ``make synth-unit UNIT=ppy_search UNIT_LANES=64`` maps the whole
-search to 151,944 cells and 66 macros with a worst setup slack of +492.5 ps
-at the slow corner.
+A lane costs 554.4 mapped cells, the difference of
+``make synth-unit UNIT=ppy_search`` at ``UNIT_LANES=128`` (187,425 cells,
++393.9 ps) and ``UNIT_LANES=64`` (151,944 cells, +492.5 ps) over 64 lanes.
+Both runs were made before the rest of the search was reduced. In the
+top-level run at 8 channels and 64 lanes the whole search is 122,576
+cells.
 
 Replica streams
 ~~~~~~~~~~~~~~~
