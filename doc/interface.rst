@@ -571,9 +571,9 @@ Checks: channel below ``NUM_CHANNELS`` (``BAD_CHANNEL``); descriptor
 samples per chip not 0 (``BAD_DESCRIPTOR``); from_acq tag in the result
 table (``TAG_NOT_FOUND``); from_acq descriptor index equal to the ACQ's
 (``BAD_DESCRIPTOR``); code length 1 to 16,383, slot × 2,048 + length at
-most 524,288 and chip below length (``BAD_CODE``); d1 ≤ d2, and 3 × d1
-below the samples per chip when the descriptor's modulation is BOC(1,1) or
-TMBOC (``BAD_SPACING``); tcoh at least 1 and tcoh_samples = tcoh × len × samples
+most 524,288 and chip below length (``BAD_CODE``); d1 ≤ d2, 3 × d1
+below the samples per chip when the descriptor's modulation is BOC(1,1),
+and 12 × d1 below the samples per chip when it is TMBOC (``BAD_SPACING``); tcoh at least 1 and tcoh_samples = tcoh × len × samples
 per chip at most 4,092,000 (``BAD_TCOH``); each bandwidth × tcoh_samples at
 most 163,680,000 (``BAD_BANDWIDTH``); code rate, computed exactly
 without wrapping, between 1 and 2\ :sup:`31` - 1 and at most len × 2\ :sup:`22`,
@@ -587,8 +587,8 @@ RECFG (0x05)
 ARG0 bit 8 selects the secondary-epoch condition. The shadow is the active
 settings with d1, d2, tcoh and the three bandwidths replaced. Checks:
 channel (``BAD_CHANNEL``), channel not idle (``BAD_STATE``), d1 ≤ d2
-and the BOC spacing limit of TRK with the channel's descriptor
-(``BAD_SPACING``), tcoh (``BAD_TCOH``, with the channel's length and
+and the BOC(1,1) and TMBOC spacing limits of TRK with the channel's
+descriptor (``BAD_SPACING``), tcoh (``BAD_TCOH``, with the channel's length and
 descriptor), bandwidths against the new tcoh (``BAD_BANDWIDTH``), syncing
 with a different tcoh (``SYNC_TCOH``), secondary-epoch condition without a
 wiped code (``NOT_WIPED``).
@@ -1915,7 +1915,8 @@ every spacing. A BOC(1,1) replica has the main lobe 1 - 3\|τ\| and the
 steeper slope 3 / (2 - 6Δ), and the gains of a BOC channel carry that
 inverse instead. The lobe reaches zero at Δ = 1/3 chip, where the
 discriminator has no linear range left, which is why TRK and RECFG reject
-3 × *d*\ :sub:`1` at or above the samples per chip for a BOC descriptor.
+3 × *d*\ :sub:`1` at or above the samples per chip for a BOC(1,1)
+descriptor. TMBOC has a slope of its own, given with the spacing factor.
 
 Gains
 ~~~~~
@@ -1965,13 +1966,15 @@ A gain multiplies a discriminator *d* (s16) in state units as::
   T(d, (m, e)) = (d · m) >>> -k     (k < 0)
 
 Spacing factor. The DLL gains are multiplied by σ, which cancels the slope
-of the discriminator. It is about 2 - 2Δ for BPSK and (2 - 6Δ) / 3 for
-BOC(1,1) and TMBOC, taken from the dump's ``modulation``. With
+of the discriminator. It is about 2 - 2Δ for BPSK, 2/3 - 2Δ for BOC(1,1)
+and 66/179 - 2Δ for TMBOC, taken from the dump's ``modulation`` (the
+unused value 3 is taken as BOC(1,1)). With
 *p* = *d*\ :sub:`1` · (``code_rate`` >> 16), where *d*\ :sub:`1` is
 ``early_spacing``::
 
   σ = (clamp(65536 - p, 4096, 65535), -15)        BPSK
-  σ = (clamp(43691 - 2p, 256, 65535), -16)        BOC(1,1) and TMBOC
+  σ = (clamp(43691 - 2p, 256, 65535), -16)        BOC(1,1)
+  σ = (clamp(24164 - 2p, 256, 65535), -16)        TMBOC
 
 For BPSK, taps one chip apart (Δ = 0.5) give σ ≈ 1, and the clamp holds σ
 at 1/8 for a spacing of 15/16 chip or more, where the discriminator has no
@@ -1984,10 +1987,41 @@ example, on a 1.023 Mcps code at 40.92 Msps (``code_rate`` = 107,374,182,
 *p* = 6,552) with *d*\ :sub:`1` = 4 samples, Δ = 0.1 chip and σ = (58984, -15) ≈ 1.8 for BPSK and (30587, -16) ≈ 0.467
 for BOC(1,1).
 
-For TMBOC the factor fits the BOC(1,1) chips only. The four BOC(6,1) chips
-in 33 add a slope whose size and sign depend on where the taps fall within
-a BOC(6,1) half-period, so the code loop of a TMBOC channel does not run at
-its commanded bandwidth in general, and its bandwidth is not specified.
+TMBOC. The replica of an L1C pilot follows the mask, so the correlation of
+a TMBOC channel is 29/33 of the BOC(1,1) correlation plus 4/33 of the
+BOC(6,1) one. The BOC(6,1) correlation has twelve lobes a chip, with the
+value (-1)\ :sup:`k` (12 - *k*) / 12 at τ = *k* / 12 chip and straight
+lines between, so its main lobe is 1 - 23\|τ\| out to 1/12 chip. Inside
+that the combined correlation is 1 - (179/33)\|τ\|, the discriminator slope
+is 179 / (66 - 358Δ), and σ = 66/179 - 2Δ cancels it exactly. The
+constant 24,164 is 66/179 × 2\ :sup:`16` rounded. For example at
+40 samples a chip (``code_rate`` = 107,374,182, so ``code_rate`` >> 16 =
+1,638) with *d*\ :sub:`1` = 2, Δ = 0.05 chip and σ = (17612, -16) ≈ 0.2687.
+
+The factor sets the bandwidth for code errors below 1/12 - Δ chip, where
+the early or late tap reaches the edge of the BOC(6,1) main lobe (0.033 chip
+at *d*\ :sub:`1` = 2 and 40 samples a chip). Past that edge one tap sees
+almost no slope, and the loop gain falls to about half. The sums follow the
+continuous correlation when the sample instants move across the chip, as
+they do with any code Doppler. With the code rate an exact divisor of the
+sample rate and no Doppler, they follow a staircase of it instead.
+
+TRK and RECFG reject 12 × *d*\ :sub:`1` at or above the samples per chip on
+a TMBOC descriptor (``BAD_SPACING``), so every admitted spacing keeps both
+taps on the BOC(6,1) main lobe. At 40 samples a chip this admits
+*d*\ :sub:`1` = 0 to 3. The wider spacings are rejected for these reasons:
+
+* From 1/12 to 1/6 chip the rising BOC(6,1) side lobe (slope +21) nearly
+  cancels the falling BOC(1,1) flank (slope -3), and the combined slope is
+  3/179 of that inside the main lobe, so σ would be about 12.
+* From 1/4 chip on, the tap envelopes are at most 0.13 of the prompt,
+  past 1/4 chip the slope is 19/179 of the central one, and at 13 samples
+  of 40 the discriminator has a false lock point 0.11 chip from the true
+  one.
+* From 1/6 to 1/4 chip the slope is steep again, but at high C/N0 the code
+  noise is about twice that of a spacing below 1/12 chip, and the factor
+  would need a second constant (90/163 in place of 66/179). We reject these
+  spacings too, so one formula covers every admitted one.
 
 Interval changes
 ~~~~~~~~~~~~~~~~

@@ -74,6 +74,10 @@ test-loops-truncated-swap: test-loops-build
 test-loops-boc-spacing: test-loops-build
 	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv +boc_spacing
 
+# DLL noise bandwidth of TMBOC (L1C pilot) at two early spacings
+test-loops-tmboc-spacing: test-loops-build
+	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv +tmboc_spacing
+
 # PLL and DLL noise bandwidth with the updates taking effect at the next block
 test-loops-update-lag: test-loops-build
 	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv +update_lag
@@ -88,7 +92,8 @@ loop-response:
 	python3 dv/unit/loops/loop_response.py assisted
 	python3 dv/unit/loops/loop_response.py lag
 
-.PHONY: test-loops-truncated-swap test-loops-boc-spacing test-loops-update-lag \
+.PHONY: test-loops-truncated-swap test-loops-boc-spacing test-loops-tmboc-spacing \
+  test-loops-update-lag \
   test-loops-update-lag-worst loop-response
 
 include dv/unit/correlator/correlator.mk

@@ -25,6 +25,7 @@ module ppy_loop_engine
     input  logic         [TCOH_SAMPLES_W-1:0] start_next_samples,
     input  logic         [              20:0] start_spacing_product,
     input  logic                              start_boc,
+    input  logic                              start_tmboc,
     input  logic         [       EPOCH_W-1:0] start_shortfall,
     input  logic         [              31:0] start_ratio,
     input  logic                              start_wiped,
@@ -319,7 +320,8 @@ module ppy_loop_engine
   // Spacing factor and the exponent of the interval ratio, fixed for the dump
   always_comb begin
     if (start_boc) begin
-      sigma_difference = 23'(BOC_SPACING_FULL) - {1'b0, start_spacing_product, 1'b0};
+      sigma_difference = (start_tmboc ? 23'(TMBOC_SPACING_FULL) : 23'(BOC_SPACING_FULL)) -
+                         {1'b0, start_spacing_product, 1'b0};
       sigma_floor = 23'(BOC_SPACING_MIN);
       start_sigma.exponent = -EXP_W'(16);
     end else begin

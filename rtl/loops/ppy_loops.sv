@@ -218,6 +218,7 @@ module ppy_loops
       .start_next_samples   (dump_q.next_tcoh_samples),
       .start_spacing_product(spacing_product_q),
       .start_boc            (dump_q.modulation != MOD_BPSK),
+      .start_tmboc          (dump_q.modulation == MOD_TMBOC),
       .start_shortfall      (shortfall_q),
       .start_ratio          (dump_q.carrier_ratio),
       .start_wiped          (dump_q.flags[FLAG_WIPED]),

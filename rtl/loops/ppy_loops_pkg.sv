@@ -33,6 +33,8 @@ package ppy_loops_pkg;
   localparam int SPACING_MIN = 4096;
   localparam int SPACING_MAX = 65535;
   localparam int BOC_SPACING_FULL = 43691;
+  // 66/179 in units of 2^-16, the TMBOC factor at zero spacing
+  localparam int TMBOC_SPACING_FULL = 24164;
   localparam int BOC_SPACING_MIN = 256;
 
   // Low bits of the epoch time kept for the length of a truncated interval

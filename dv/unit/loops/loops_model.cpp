@@ -237,14 +237,16 @@ Gains loop_gains(int pll_bw, int fll_bw, int dll_bw, uint32_t samples, uint32_t 
         b = interval_ratio(samples, next_samples);
     }
 
-    // spacing factor, BPSK or the steeper BOC main lobe
+    // spacing factor: BPSK, the steeper BOC(1,1) main lobe, or the TMBOC lobe with its
+    // BOC(6,1) chips
     const int64_t p = int64_t(early_spacing) * int64_t(code_rate >> 16);
     Pf sigma;
     if (modulation == 0) {
         const int64_t spacing = std::min<int64_t>(std::max<int64_t>(65536 - p, 4096), 65535);
         sigma = {uint32_t(spacing), -15};
     } else {
-        const int64_t spacing = std::min<int64_t>(std::max<int64_t>(43691 - 2 * p, 256), 65535);
+        const int64_t full = modulation == 2 ? 24164 : 43691;
+        const int64_t spacing = std::min<int64_t>(std::max<int64_t>(full - 2 * p, 256), 65535);
         sigma = {uint32_t(spacing), -16};
     }
 

@@ -430,17 +430,18 @@ module tb_loops;
     int  lag;
     int  impulse_at;
     real delta;
+    real dither;
   } bandwidth_run_t;
 
   function automatic bandwidth_run_t carrier_run(int bw, int fll_bw, int samples, int updates);
     bandwidth_run_t run;
-    run = '{1'b0, bw, fll_bw, samples, 2, 0, 32'h4000_0000, updates, -1, 0, 0.4};
+    run = '{1'b0, bw, fll_bw, samples, 2, 0, 32'h4000_0000, updates, -1, 0, 0.4, 0.0};
     return run;
   endfunction
 
   function automatic bandwidth_run_t code_run(int bw, int samples, int early_spacing, int updates);
     bandwidth_run_t run;
-    run = '{1'b1, bw, 0, samples, early_spacing, 0, 32'h4000_0000, updates, -1, 0, 0.4};
+    run = '{1'b1, bw, 0, samples, early_spacing, 0, 32'h4000_0000, updates, -1, 0, 0.4, 0.0};
     return run;
   endfunction
 
@@ -456,10 +457,39 @@ module tb_loops;
     return start + (head * (l * l / 2.0 + l * (n - l)) + tail * (n - l) * (n - l) / 2.0) / n;
   endfunction
 
+  // Correlation of a BOC chip with the given number of subcarrier half-periods, for a random
+  // code: (-1)^k (n - k) / n at k / n chip and straight lines between
+  function automatic real boc_correlation(real tau, int half_periods);
+    real magnitude = (tau < 0.0) ? -tau : tau;
+    real position = magnitude * real'(half_periods);
+    int  k = int'($floor(position));
+    real at_k;
+    real at_next;
+    if (magnitude >= 1.0) return 0.0;
+    at_k = ((k % 2 == 0) ? 1.0 : -1.0) * real'(half_periods - k) / real'(half_periods);
+    at_next = ((k % 2 == 0) ? -1.0 : 1.0) * real'(half_periods - k - 1) / real'(half_periods);
+    return at_k + (at_next - at_k) * (position - real'(k));
+  endfunction
+
+  // L1C pilot: 29 BOC(1,1) chips and 4 BOC(6,1) chips in every 33
+  function automatic real tmboc_correlation(real tau);
+    return 29.0 / 33.0 * boc_correlation(tau, 2) + 4.0 / 33.0 * boc_correlation(tau, 12);
+  endfunction
+
+  // Standard normal value (Box-Muller)
+  function automatic real gaussian();
+    real first = (real'($urandom_range(32'hffff_fffe)) + 1.0) / 4294967296.0;
+    real second = real'($urandom()) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(first)) * $cos(TWO_PI * second);
+  endfunction
+
   // Closed-loop impulse response; returns the measured Bn*T. The early and late sums follow the
   // straight flanks of the correlation main lobe, 1 - spacing +- error for BPSK and
   // 1 - 3 (spacing -+ error) for BOC(1,1), for an early spacing in chips, so the discriminator
-  // stays linear over the whole response. Two channels take the impulse with opposite signs and
+  // stays linear over the whole response. TMBOC takes the combined correlation itself, which is
+  // linear only while both taps stay between the peak and the edge of the BOC(6,1) main lobe.
+  // A dither adds the same code error noise to both channels. Two channels take the impulse
+  // with opposite signs and
   // the response is half their difference, which cancels the bias that the truncation of the
   // words adds to both alike. What the truncation leaves is a small noise floor, which would
   // grow with the run length, so the sum drops the floor that the last quarter of the run shows
@@ -481,6 +511,7 @@ module tb_loops;
     for (int k = 0; k < run.updates; k++) begin
       int  lag = run_lag(run, open_epoch);
       real mean[2];
+      real common = (run.dither > 0.0) ? run.dither * gaussian() : 0.0;
       for (int side = 0; side < 2; side++) begin
         dump_t d = '0;
         real   impulse = (side == 0) ? run.delta : -run.delta;
@@ -488,7 +519,7 @@ module tb_loops;
         real   early;
         real   late;
         mean[side] = interval_mean(offset[side], head[side], tail[side], run.samples, lag);
-        error = ((k == run.impulse_at) ? impulse : 0.0) - mean[side];
+        error = ((k == run.impulse_at) ? impulse : 0.0) - mean[side] + common;
         d.loop.tcoh_samples = TCOH_SAMPLES_W'(run.samples);
         d.next_tcoh_samples = TCOH_SAMPLES_W'(run.samples);
         d.early_spacing = SPACING_W'(run.early_spacing);
@@ -505,9 +536,17 @@ module tb_loops;
           if (run.modulation == 0) begin
             early = 1.0 - spacing_chips + error;
             late  = 1.0 - spacing_chips - error;
-          end else begin
+          end else if (run.modulation == 1) begin
             early = 1.0 - 3.0 * (spacing_chips - error);
             late  = 1.0 - 3.0 * (spacing_chips + error);
+          end else begin
+            early = tmboc_correlation(spacing_chips - error);
+            late  = tmboc_correlation(spacing_chips + error);
+            if (spacing_chips - error < 0.0 || spacing_chips + error < 0.0 ||
+                spacing_chips - error > 1.0 / 12.0 || spacing_chips + error > 1.0 / 12.0) begin
+              board.errors++;
+              $display("ERROR the code error of update %0d leaves the BOC(6,1) main lobe", k);
+            end
           end
           if (early <= 0.0 || late <= 0.0) begin
             board.errors++;
@@ -854,6 +893,55 @@ within %.0f s, envelope without the RECFG %.3f deg, cut transient %.3f deg; word
     end
   endtask
 
+  // TMBOC code loop of the L1C pilot at 40 samples a chip, early spacings of 1 and 2 samples.
+  // The stimulus follows the TMBOC correlation, so an impulse must keep both taps between the
+  // peak and the edge of the BOC(6,1) main lobe, at most 0.025 and 0.033 chip here. A single
+  // response that small stands only a few word LSB above the truncation of the code word at
+  // 20 ms, so each figure is the mean over eight impulses from 0.6 to 0.95 of that limit. The
+  // point at 10 Hz and 1 ms is left out because its response would come within a few steps of
+  // the DLL quotient, and 31.875 Hz at 1 ms is run in its place.
+  task automatic test_tmboc_spacing();
+    int spacings[2] = '{1, 2};
+    foreach (spacings[s]) begin
+      real            spacing_chips = 0.025 * real'(spacings[s]);
+      real            limit = spacing_chips;
+      bandwidth_run_t runs[3];
+      if (1.0 / 12.0 - spacing_chips < limit) limit = 1.0 / 12.0 - spacing_chips;
+      runs[0] = code_run(255, 40920, spacings[s], 3000);
+      runs[1] = code_run(80, 818400, spacings[s], 600);
+      runs[2] = code_run(200, 818400, spacings[s], 600);
+      foreach (runs[r]) begin
+        real   target = real'(runs[r].bw) / 8.0 * real'(runs[r].samples) / 40.92e6;
+        real   lowest = 1.0e9;
+        real   highest = 0.0;
+        real   sum = 0.0;
+        real   mean;
+        int    start_errors = board.errors;
+        string name;
+        runs[r].modulation = 2;
+        runs[r].code_rate = 107374182;
+        for (int n = 0; n < 8; n++) begin
+          real measured;
+          runs[r].delta = limit * (0.6 + 0.05 * real'(n));
+          measure_bandwidth(runs[r], measured);
+          sum += measured / target;
+          if (measured / target < lowest) lowest = measured / target;
+          if (measured / target > highest) highest = measured / target;
+        end
+        mean = sum / 8.0;
+        name = $sformatf(
+            "DLL noise bandwidth at Bn*T %.4f, %0d samples, TMBOC, early spacing %.3f chip",
+            target,
+            runs[r].samples,
+            spacing_chips
+        );
+        $display("%s: ratio %.4f, mean of 8 impulses from %.4f to %.4f chip, %.4f to %.4f",
+                 name, mean, 0.6 * limit, 0.95 * limit, lowest, highest);
+        verdict(name, board.errors == start_errors && mean > 0.97 && mean < 1.03);
+      end
+    end
+  endtask
+
   // Updates taking effect at the next block, at the widest bandwidth field (31.875 Hz) on the
   // shortest interval the specification admits and at 1 ms, and at 10 Hz at 1 ms. With worst set,
   // every update takes effect 1,024 samples late rather than at the block schedule's lag.
@@ -869,6 +957,17 @@ within %.0f s, envelope without the RECFG %.3f deg, cut transient %.3f deg; word
         if (loop == 1) run.delta = 0.6;
         test_bandwidth(run, worst ? ", lag 1,024 samples" : ", block lag");
       end
+    end
+    // The 2,046-sample DLL again with a code error noise of 0.01 chip rms common to both
+    // channels, which leaves the difference of their responses linear but moves the DLL
+    // quotient off the few steps that a noise-free response ends on
+    if (!worst) begin
+      bandwidth_run_t run = code_run(255, 2046, 1, 16000);
+      run.delta = 0.6;
+      run.dither = 0.01;
+      test_bandwidth(run, ", block lag, 0.01 chip dither");
+      run.delta = 0.3;
+      test_bandwidth(run, ", block lag, 0.01 chip dither");
     end
   endtask
 
@@ -926,6 +1025,8 @@ within %.0f s, envelope without the RECFG %.3f deg, cut transient %.3f deg; word
       test_bandwidth(code_run(200, 818400, 1, 600), ", early and late half a chip apart");
     end else if ($test$plusargs("boc_spacing")) begin
       test_boc_spacing();
+    end else if ($test$plusargs("tmboc_spacing")) begin
+      test_tmboc_spacing();
     end else if ($test$plusargs("update_lag_worst")) begin
       test_update_lag(1'b1);
     end else if ($test$plusargs("update_lag")) begin
@@ -953,9 +1054,10 @@ within %.0f s, envelope without the RECFG %.3f deg, cut transient %.3f deg; word
     $finish;
   end
 
-  // Cycle watchdog, longer for the lag runs of about 20 million clocks
+  // Cycle watchdog, longer for the lag and TMBOC runs of about 20 to 40 million clocks
   initial begin
-    int limit = $test$plusargs("update_lag") ? 40_000_000 : 20_000_000;
+    int limit = ($test$plusargs("update_lag") || $test$plusargs("tmboc_spacing")) ?
+        60_000_000 : 20_000_000;
     repeat (limit) @(posedge core_clk);
     $display("ERROR watchdog expired");
     $display("%0d passed, %0d failed", passed, failed + 1);
