@@ -1978,8 +1978,8 @@ unused value 3 is taken as BOC(1,1)). With
 
 For BPSK, taps one chip apart (Δ = 0.5) give σ ≈ 1, and the clamp holds σ
 at 1/8 for a spacing of 15/16 chip or more, where the discriminator has no
-linear range left. The BOC factor is not held at 1/8, because TRK and
-RECFG admit BOC spacings up to just below Δ = 1/3 chip, where σ must fall
+linear range left. The BOC(1,1) factor is not held at 1/8, because TRK and
+RECFG admit BOC(1,1) spacings up to just below Δ = 1/3 chip, where σ must fall
 as low as 2 / (3 × samples per chip). The lowest admitted case is
 *d*\ :sub:`1` = 20 at 61 samples a chip, with σ ≈ 0.011 (a mantissa of
 731), so the clamp at 1/256 is only reached beyond the admitted spacings. For
@@ -1998,10 +1998,11 @@ constant 24,164 is 66/179 × 2\ :sup:`16` rounded. For example at
 40 samples a chip (``code_rate`` = 107,374,182, so ``code_rate`` >> 16 =
 1,638) with *d*\ :sub:`1` = 2, Δ = 0.05 chip and σ = (17612, -16) ≈ 0.2687.
 
-The factor sets the bandwidth for code errors below 1/12 - Δ chip, where
-the early or late tap reaches the edge of the BOC(6,1) main lobe (0.033 chip
-at *d*\ :sub:`1` = 2 and 40 samples a chip). Past that edge one tap sees
-almost no slope, and the loop gain falls to about half. The sums follow the
+The factor sets the bandwidth while the code error stays below Δ and below
+1/12 - Δ chip, where the early or late tap reaches the edge of the BOC(6,1)
+main lobe (0.033 chip at *d*\ :sub:`1` = 2 and 40 samples a chip). Past
+that edge one tap sees almost no slope, and the loop gain falls to about
+half. The sums follow the
 continuous correlation when the sample instants move across the chip, as
 they do with any code Doppler. With the code rate an exact divisor of the
 sample rate and no Doppler, they follow a staircase of it instead.
@@ -2249,6 +2250,32 @@ discriminator stays linear over the impulse. The BOC(1,1) DLL is measured
 at 40 samples a chip with early spacings of 2 and 4 samples and impulses of
 0.2 and 0.16 chip, which keep the early and late taps on the main lobe.
 
+The TMBOC DLL is measured at 40 samples a chip with early spacings of 1 and
+2 samples, and its early and late sums follow the TMBOC correlation itself,
+peak included. Both taps must then stay between the peak and the edge of
+the BOC(6,1) main lobe, which allows impulses of at most 0.025 and
+0.033 chip. A response that small stands only a few word LSBs above the
+truncation of the code word at 20 ms, so each figure is the mean over eight
+impulses from 0.6 to 0.95 of that limit. The point at 10 Hz and 1 ms is
+replaced by 31.875 Hz at 1 ms (Bn·T = 0.032), because at 10 Hz the
+response comes within a few steps of the DLL quotient (see below).
+
+The DLL at 31.875 Hz on 2,046 samples (Bn·T = 0.0016) measures 1.027 of Bn
+without noise, against 1.000 to 1.003 for the same loop in real arithmetic
+with lags of 0 and 1,024 samples (``make loop-response``). The difference is
+in the measurement, not the loop. The DLL quotient moves in steps, because
+the early and late sums are normalized to 16 bits and the quotient takes
+odd values only, and the truncating shifts of the linear CORDIC pull it
+toward zero by about half an LSB. At this Bn·T a noise-free impulse of
+0.6 chip gives a response that peaks near a hundred LSBs of the quotient
+and keeps most of its energy in a tail of a few tens, where the rounding
+lowers the loop gain by a few percent and lengthens the tail. With a
+received signal the noise on the discriminator is hundreds of LSBs, which
+dithers the steps, so the loop runs at its linear bandwidth. The run is
+therefore repeated with a code-error noise of 0.01 chip rms that is common
+to both channels, so it cancels in the difference of their responses.
+It gives 1.002 and 1.000 of Bn with impulses of 0.6 and 0.3 chip.
+
 With the FLL on, the impulse of 0.1 cycle comes on the second update, so
 the FLL sees the error arrive as well as leave, as it sees noise, and the
 expected figure is the same loop in real arithmetic with the block lag. The
@@ -2294,12 +2321,18 @@ they start ρ\ *T*\ :sup:`2` / 12 off by design.
    * - BOC(1,1) DLL noise bandwidth at Bn·T = 0.01, 0.2, 0.5, early spacing 0.05 and 0.1 chip (``make test-loops-boc-spacing``)
      - within 3% of Bn
      - 1.010, 1.000, 0.999 and 1.014, 0.999, 1.001 of Bn
-   * - PLL and DLL noise bandwidth with the block lag at 31.875 Hz on 2,046 samples and at 1 ms, and 10 Hz at 1 ms (``make test-loops-update-lag``)
+   * - TMBOC DLL noise bandwidth at Bn·T = 0.032, 0.2, 0.5, early spacing 0.025 and 0.05 chip (``make test-loops-tmboc-spacing``)
      - within 3% of Bn
-     - PLL 0.995, 1.002, 1.001, DLL 1.027, 1.004, 1.006 of Bn
+     - 1.011, 1.003, 1.003 and 1.011, 1.006, 1.000 of Bn
+   * - PLL and DLL noise bandwidth with the block lag at 31.875 Hz on 2,046 samples and at 1 ms, and 10 Hz at 1 ms, without noise (``make test-loops-update-lag``)
+     - within 3% of Bn
+     - PLL 0.993, 1.002, 1.001, DLL 1.027, 1.004, 1.006 of Bn
    * - The same with *L* = 1,024 in every interval (``make test-loops-update-lag-worst``)
      - within 3% of Bn
-     - PLL 0.997, 1.003, 1.001, DLL 1.028, 1.004, 1.006 of Bn
+     - PLL 0.995, 1.003, 1.001, DLL 1.028, 1.004, 1.006 of Bn
+   * - DLL at 31.875 Hz on 2,046 samples with the block lag and a common code-error noise of 0.01 chip rms, impulses of 0.6 and 0.3 chip (``make test-loops-update-lag``)
+     - within 3% of Bn
+     - 1.002, 1.000 of Bn
    * - PLL 10 Hz with FLL 5 Hz, noise bandwidth at T = 1 ms and 20 ms (``make test-loops-main``)
      - within 3% of the same loop in real arithmetic
      - 13.21 Hz and 16.02 Hz, against 12.99 Hz and 16.04 Hz
