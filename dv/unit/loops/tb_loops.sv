@@ -489,11 +489,10 @@ module tb_loops;
   // stays linear over the whole response. TMBOC takes the combined correlation itself, which is
   // linear only while both taps stay between the peak and the edge of the BOC(6,1) main lobe.
   // A dither adds the same code error noise to both channels. Two channels take the impulse
-  // with opposite signs and
-  // the response is half their difference, which cancels the bias that the truncation of the
-  // words adds to both alike. What the truncation leaves is a small noise floor, which would
-  // grow with the run length, so the sum drops the floor that the last quarter of the run shows
-  // once the response has died away.
+  // with opposite signs and the response is half their difference, which cancels the bias that
+  // the truncation of the words adds to both alike. What the truncation leaves is a small noise
+  // floor, which would grow with the run length, so the sum drops the floor that the last
+  // quarter of the run shows once the response has died away.
   task automatic measure_bandwidth(bandwidth_run_t run, output real measured);
     real    offset[2] = '{0.0, 0.0};  // NCO phase minus true phase at the interval start
     real    head[2] = '{0.0, 0.0};  // word offsets from the seed, cycles or chips per sample
