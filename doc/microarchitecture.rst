@@ -719,8 +719,8 @@ RAM because the program reads two operands and the units write up to four
 results in one clock.
 
 ``make synth-unit UNIT=ppy_loops UNIT_CHANNELS=8 UNIT_LANES=64`` gives
-39,078 cells with the dump FIFO and the state in 20 RAM macros, and a worst
-setup slack of +601.2 ps at the slow corner on the synthesized netlist.
+38,965 cells with the dump FIFO and the state in 20 RAM macros, and a worst
+setup slack of +536.1 ps at the slow corner on the synthesized netlist.
 ``make synth-unit UNIT=ppy_loops`` gave 39,024 cells in 15 macros and
 +643.9 ps at full size, measured before the BOC spacing factor's floor was
 lowered from 8,192 to 256. Note that the flow keeps the netlist of an
