@@ -2254,9 +2254,9 @@ The TMBOC DLL is measured at 40 samples a chip with early spacings of 1 and
 2 samples, and its early and late sums follow the TMBOC correlation itself,
 peak included. Both taps must then stay between the peak and the edge of
 the BOC(6,1) main lobe, which allows impulses of at most 0.025 and
-0.033 chip. A response that small stands only a few word LSBs above the
-truncation of the code word at 20 ms, so each figure is the mean over eight
-impulses from 0.6 to 0.95 of that limit. The point at 10 Hz and 1 ms is
+0.033 chip. A response that small stands only a few tens of word LSBs
+above the truncation of the code word at 20 ms, so each figure is the mean
+over eight impulses from 0.6 to 0.95 of that limit. The point at 10 Hz and 1 ms is
 replaced by 31.875 Hz at 1 ms (Bn·T = 0.032), because at 10 Hz the
 response comes within a few steps of the DLL quotient (see below).
 

@@ -895,10 +895,10 @@ within %.0f s, envelope without the RECFG %.3f deg, cut transient %.3f deg; word
   // TMBOC code loop of the L1C pilot at 40 samples a chip, early spacings of 1 and 2 samples.
   // The stimulus follows the TMBOC correlation, so an impulse must keep both taps between the
   // peak and the edge of the BOC(6,1) main lobe, at most 0.025 and 0.033 chip here. A single
-  // response that small stands only a few word LSB above the truncation of the code word at
-  // 20 ms, so each figure is the mean over eight impulses from 0.6 to 0.95 of that limit. The
-  // point at 10 Hz and 1 ms is left out because its response would come within a few steps of
-  // the DLL quotient, and 31.875 Hz at 1 ms is run in its place.
+  // response that small stands only a few tens of word LSBs above the truncation of the code
+  // word at 20 ms, so each figure is the mean over eight impulses from 0.6 to 0.95 of that
+  // limit. The point at 10 Hz and 1 ms is left out because its response would come within a
+  // few steps of the DLL quotient, and 31.875 Hz at 1 ms is run in its place.
   task automatic test_tmboc_spacing();
     int spacings[2] = '{1, 2};
     foreach (spacings[s]) begin
