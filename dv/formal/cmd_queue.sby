@@ -11,8 +11,8 @@ reach
 [options]
 order: mode prove
 order: depth 8
-payload: mode bmc
-payload: depth 18
+payload: mode prove
+payload: depth 4
 reach: mode cover
 reach: depth 20
 

@@ -2,11 +2,9 @@
 # pointers: unbounded proof (k-induction) of no overflow, no underflow and the gap mark as written,
 # with either reset free to assert again at any time
 # progress: unbounded proof (PDR) that the oldest stored sample waits at most 4 core clocks
-# samples: bounded check of order, contents and gap marks end to end, depth 21. A marked sample
-# first reaches the output at step 17 and a full FIFO first appears at step 20. The ninth sample
-# is written back into slot 0 at step 22 and leaves at step 31, and the whole pointer wraps after
-# 16 writes, all beyond this depth (the solver time grows steeply past step 18), so the slot and
-# pointer wraps rest on the pointers proof.
+# samples: unbounded proof (k-induction, length 6) of order, contents and gap marks end to end.
+# The followed sample's slot, index and data are harness state, so the proof covers every slot
+# reuse and pointer wrap.
 # reach: covers of the longest wait (step 15), a gap-marked sample at the output, a full FIFO, the
 # ninth write and the ninth sample at the output (step 31), depth 32
 [tasks]
@@ -19,8 +17,8 @@ reach
 pointers: mode prove
 pointers: depth 8
 progress: mode prove
-samples: mode bmc
-samples: depth 21
+samples: mode prove
+samples: depth 6
 reach: mode cover
 reach: depth 32
 multiclock on

@@ -4,7 +4,7 @@
 // clocks is covered. Both resets start asserted. The unbounded proof covers
 // the pointers across the crossing with either reset free to assert again at
 // any time: a sample is never written over before it is read, and never read
-// before it is written. The bounded check releases each reset once, follows
+// before it is written. The sample proof releases each reset once, follows
 // one stored sample, picked at a free time, and checks that the output with
 // its index carries its data and the gap bit that the samples dropped before
 // it call for. The progress proof leaves both resets free and bounds the
@@ -110,12 +110,22 @@ module ppy_ingress_fifo_formal
   logic [INDEX_W-1:0] in_flight;
   logic               tracked_now;
 
+  // The followed sample is checked once, because the index count wraps and
+  // would meet the followed index again 64 samples later.
+  logic tracked_gone_q;
+
   assign in_flight   = written_q - emitted_q;
-  assign tracked_now = core_sample_valid && tracked_q && emitted_q == tracked_index_q;
+  assign tracked_now = core_sample_valid && tracked_q && !tracked_gone_q
+      && emitted_q == tracked_index_q;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) emitted_q <= '0;
-    else if (core_sample_valid) emitted_q <= emitted_q + 1'b1;
+    if (!core_rst_n) begin
+      emitted_q <= '0;
+      tracked_gone_q <= 1'b0;
+    end else begin
+      if (core_sample_valid) emitted_q <= emitted_q + 1'b1;
+      if (tracked_now) tracked_gone_q <= 1'b1;
+    end
   end
 
   // Pointers as seen in each domain, oldest last
@@ -210,6 +220,37 @@ module ppy_ingress_fifo_formal
 
   ingress_fifo_reach_longest_wait :
   cover property (@(posedge core_clk) waiting_q == 4'(PROGRESS_CLOCKS));
+
+  // Induction strengthening of the followed sample. The index counts match
+  // the pointers, and until it leaves, the followed sample sits in its slot
+  // or, in the clock it is presented, in the output register.
+  fe_sample_t stored_sample[FIFO_DEPTH];
+  logic [INDEX_W-1:0] tracked_ahead;
+  logic tracked_inside;
+  logic tracked_at_output;
+
+  assign tracked_ahead = tracked_index_q - emitted_q;
+  assign tracked_inside = tracked_q && !tracked_gone_q;
+  assign tracked_at_output = core_sample_valid && tracked_ahead == '0;
+
+  always_comb begin
+    for (int slot = 0; slot < FIFO_DEPTH; slot++) stored_sample[slot] = u_fifo.storage[slot];
+    if (CHECK_DATA) begin
+      assert (write_bin == FIFO_PTR_W'(written_q));
+      assert (read_bin == FIFO_PTR_W'(emitted_q) + FIFO_PTR_W'(core_sample_valid));
+      assert (in_flight == INDEX_W'(distance(write_bin, read_bin)) + INDEX_W'(core_sample_valid));
+      assert (tracked_q || !tracked_gone_q);
+      if (tracked_inside) begin
+        assert (tracked_ahead < in_flight);
+        if (tracked_at_output) assert (core_sample == tracked_sample_q);
+      end
+      for (int slot = 0; slot < FIFO_DEPTH; slot++) begin
+        if (tracked_inside && !tracked_at_output && FIFO_ADDR_W'(tracked_index_q) == slot) begin
+          assert (stored_sample[slot] == tracked_sample_q);
+        end
+      end
+    end
+  end
 
   ingress_fifo_in_flight_bounded :
   assert property (@(posedge core_clk) !CHECK_DATA || in_flight <= INDEX_W'(FIFO_DEPTH + 1));
