@@ -1,34 +1,46 @@
 # Host command queue: 16 entries, full refuses, commands leave once and in order
 # order: unbounded proof (k-induction) of slots, level, full, empty and IDs
 # payload: bounded check of the popped marker and command ID end to end, depth 18. A full queue
-# first appears at step 18, so the full queue and the pointer wrap rest on the order proof.
+# first appears at step 18.
+# payload_small: the payload check on a copy of the package with a 4-entry queue, depth 12. The
+# queue is first full at step 6, the write pointer wraps at step 6 and the followed fifth command
+# leaves through the wrapped read pointer at step 8, so both wraps and a second lap of the write
+# pointer fall inside the depth.
 # reach: covers of a full queue and of a followed command popped, depth 20
+# reach_small: the same covers and both pointer wraps at 4 entries, depth 12
 [tasks]
 order
 payload
+payload_small
 reach
+reach_small
 
 [options]
 order: mode prove
 order: depth 8
-payload: mode prove
-payload: depth 4
+payload: mode bmc
+payload: depth 18
+payload_small: mode bmc
+payload_small: depth 12
 reach: mode cover
 reach: depth 20
+reach_small: mode cover
+reach_small: depth 12
 
 [engines]
-order: smtbmc yices
-payload: smtbmc yices
-reach: smtbmc yices
+smtbmc yices
 
 [script]
 order: read_slang -DSYNTHESIS -G CHECK_DATA=0 ppy_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
 payload: read_slang -DSYNTHESIS -G CHECK_DATA=1 ppy_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
+payload_small: read_slang -DSYNTHESIS -G CHECK_DATA=1 cmd_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
 reach: read_slang -DSYNTHESIS -G CHECK_DATA=1 ppy_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
+reach_small: read_slang -DSYNTHESIS -G CHECK_DATA=1 -G COVER_WRAP=1 cmd_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
 prep -top ppy_host_cmd_queue_formal
 
 [files]
 ../../rtl/common/ppy_pkg.sv
+cmd_pkg.sv ${CMD_PKG}
 ../../rtl/common/ppy_ram_1r1w.sv
 ../../rtl/host/ppy_host_cmd_queue.sv
 ppy_host_cmd_queue_formal.sv

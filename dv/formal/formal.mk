@@ -11,6 +11,11 @@ FORMAL_TIMEOUT ?= 1800
 # pointer wraps. The copy fails to build if either constant is not found.
 RECORD_PKG := $(abspath $(FORMAL_BUILD))/record_pkg/ppy_pkg.sv
 export RECORD_PKG
+
+# The command queue payload check also runs on a copy with a 4-entry queue,
+# so its bounded depth reaches both pointer wraps.
+CMD_PKG := $(abspath $(FORMAL_BUILD))/cmd_pkg/ppy_pkg.sv
+export CMD_PKG
 FORMAL_PROOFS := \
   code_arbiter:three_clients \
   code_arbiter:four_clients \
@@ -21,7 +26,9 @@ FORMAL_PROOFS := \
   loops_dump:reach \
   cmd_queue:order \
   cmd_queue:payload \
+  cmd_queue:payload_small \
   cmd_queue:reach \
+  cmd_queue:reach_small \
   host_regs \
   ingress_fifo:pointers \
   ingress_fifo:progress \
@@ -39,10 +46,15 @@ $(RECORD_PKG): $(RTL)/common/ppy_pkg.sv
 	sed -e 's/\(RECORD_FIFO_DEPTH = \)64;/\12;/' -e 's/\(BURST_BEATS = \)8;/\12;/' $< > $@
 	grep -q 'RECORD_FIFO_DEPTH = 2;' $@ && grep -q 'BURST_BEATS = 2;' $@ || { rm -f $@; false; }
 
+$(CMD_PKG): $(RTL)/common/ppy_pkg.sv
+	@mkdir -p $(@D)
+	sed -e 's/\(CMD_QUEUE_DEPTH = \)16;/\14;/' $< > $@
+	grep -q 'CMD_QUEUE_DEPTH = 4;' $@ || { rm -f $@; false; }
+
 # Proofs run FORMAL_JOBS at a time, and the target fails unless every one passes
 FORMAL_JOBS ?= 2
 
-formal: $(RECORD_PKG)
+formal: $(RECORD_PKG) $(CMD_PKG)
 	@mkdir -p $(FORMAL_BUILD)
 	@printf '%s\n' $(FORMAL_PROOFS) | FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) \
 	  xargs -P $(FORMAL_JOBS) -I{} bash dv/formal/run_proof.sh {} $(abspath $(FORMAL_BUILD)) | \

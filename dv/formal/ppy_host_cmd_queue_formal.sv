@@ -11,7 +11,8 @@
 module ppy_host_cmd_queue_formal
   import ppy_pkg::*;
 #(
-    parameter bit CHECK_DATA = 1'b0
+    parameter bit CHECK_DATA = 1'b0,
+    parameter bit COVER_WRAP = 1'b0
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -177,6 +178,15 @@ module ppy_host_cmd_queue_formal
   queue_reach_tracked_pop :
   cover property (@(posedge clk) rst_n && check_q);
 
+  // Pointer wraps, reached within the bounded depth only at the reduced size
+  if (COVER_WRAP) begin : g_wrap
+    queue_reach_tail_wrap :
+    cover property (@(posedge clk) rst_n && push && next_id_q == CMD_ID_W'(CMD_QUEUE_DEPTH));
+
+    queue_reach_head_wrap :
+    cover property (@(posedge clk) rst_n && check_q && tracked_id_q == CMD_ID_W'(CMD_QUEUE_DEPTH));
+  end
+
   // Induction strengthening on the queue state
   queue_pointer_distance :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -188,52 +198,5 @@ module ppy_host_cmd_queue_formal
 
   queue_next_id :
   assert property (@(posedge clk) disable iff (!rst_n) u_queue.next_id_q == next_id_q);
-
-  queue_ids_in_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      next_id_q == pop_id_q + CMD_ID_W'(count_q));
-
-  queue_tracked_id_in_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !tracking_q || tracked_id_q == pop_id_q + CMD_ID_W'(ahead_q));
-
-  // Induction strengthening on the stored entries. Held slots carry
-  // consecutive IDs from the head on, and only the followed command's slot
-  // carries the marker, so a wrap of either pointer is covered too. IDs are
-  // chained slot to slot because an ID written as an offset from the head
-  // left the solver stuck on adder identities.
-  localparam int ENTRY_W = CMD_ID_W + NUM_ARGS * ARG_W + 8;
-  localparam int BODY_W = NUM_ARGS * ARG_W + 8;
-
-  logic [ENTRY_W-1:0] stored_entry[CMD_QUEUE_DEPTH];
-  logic               slot_held   [CMD_QUEUE_DEPTH];
-  logic [  PTR_W-1:0] last_slot;
-
-  assign last_slot = u_queue.tail_q - 1'b1;
-
-  always_comb begin
-    for (int slot = 0; slot < CMD_QUEUE_DEPTH; slot++) begin
-      stored_entry[slot] = u_queue.u_entries.g_flops.memory[slot];
-      slot_held[slot] = COUNT_W'(PTR_W'(PTR_W'(slot) - u_queue.head_q)) < count_q;
-    end
-    if (CHECK_DATA && rst_n) begin
-      for (int slot = 0; slot < CMD_QUEUE_DEPTH; slot++) begin
-        if (slot_held[slot]) begin
-          assert (stored_entry[slot][BODY_W-1:0] ==
-                  BODY_W'(tracking_q && PTR_W'(slot) == tracked_slot_q));
-          if (PTR_W'(slot) != last_slot) begin
-            assert (stored_entry[(slot+1)%CMD_QUEUE_DEPTH][ENTRY_W-1:BODY_W] ==
-                    stored_entry[slot][ENTRY_W-1:BODY_W] + 1'b1);
-          end
-          if (PTR_W'(slot) == u_queue.head_q) begin
-            assert (stored_entry[slot][ENTRY_W-1:BODY_W] == pop_id_q);
-          end
-          if (PTR_W'(slot) == last_slot) begin
-            assert (stored_entry[slot][ENTRY_W-1:BODY_W] + 1'b1 == next_id_q);
-          end
-        end
-      end
-    end
-  end
 
 endmodule

@@ -4,6 +4,7 @@
 // synchronous use of an asynchronous reset net
 /* verilator lint_off SYNCASYNCNET */
 module ppy_ingress_fifo_checker
+  import ppy_pkg::*;
   import ppy_ingress_pkg::*;
 (
     input logic                  fe_clk,
@@ -22,7 +23,12 @@ module ppy_ingress_fifo_checker
     input logic [FIFO_PTR_W-1:0] read_bin,
     input logic [FIFO_PTR_W-1:0] read_gray,
     input logic [FIFO_PTR_W-1:0] read_gray_fe,
-    input logic [FIFO_PTR_W-1:0] write_gray_core
+    input logic [FIFO_PTR_W-1:0] write_gray_core,
+    input logic [SAMPLE_CODE_W-1:0] fe_i,
+    input logic [SAMPLE_CODE_W-1:0] fe_q,
+    input logic core_sample_valid,
+    input fe_sample_t core_sample,
+    input fe_sample_t storage[FIFO_DEPTH]
 );
 
   function automatic logic [FIFO_PTR_W-1:0] gray_to_bin(logic [FIFO_PTR_W-1:0] gray);
@@ -111,6 +117,73 @@ module ppy_ingress_fifo_checker
   fifo_progress :
   assert property (@(posedge core_clk) disable iff (!write_rst_n) waiting_q <= 4'(PROGRESS_CLOCKS));
 
+  // Samples end to end. Every stored sample is numbered, waits in its slot
+  // until it is read and leaves in order with its gap bit. A write-side reset
+  // empties the whole FIFO, while a read-side reset alone leaves the written
+  // samples behind, so the checks pause from such a reset to the next
+  // write-side reset.
+  localparam int INDEX_W = FIFO_PTR_W + 2;
+
+  fe_sample_t               written_model[2**INDEX_W];
+  logic       [INDEX_W-1:0] written_q;
+  logic       [INDEX_W-1:0] emitted_q;
+  logic                     read_alone_reset_q;
+  logic                     samples_checked;
+  logic                     slots_hold_samples;
+
+  always_ff @(posedge fe_clk or negedge write_rst_n) begin
+    if (!write_rst_n) begin
+      written_q <= '0;
+    end else if (write_en) begin
+      written_model[written_q] <= '{gap: pending_gap, q: fe_q, i: fe_i};
+      written_q <= written_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge write_rst_n) begin
+    if (!write_rst_n) begin
+      emitted_q <= '0;
+      read_alone_reset_q <= 1'b0;
+    end else begin
+      if (core_sample_valid) emitted_q <= emitted_q + 1'b1;
+      if (!read_rst_n) read_alone_reset_q <= 1'b1;
+    end
+  end
+
+  assign samples_checked = write_rst_n && read_rst_n && !read_alone_reset_q;
+
+  always_comb begin
+    logic [INDEX_W-1:0] index;
+    slots_hold_samples = 1'b1;
+    for (int ahead = 0; ahead < FIFO_DEPTH; ahead++) begin
+      index = emitted_q + INDEX_W'(core_sample_valid) + INDEX_W'(ahead);
+      if (INDEX_W'(index - emitted_q) < INDEX_W'(written_q - emitted_q) &&
+          storage[FIFO_ADDR_W'(index)] != written_model[index]) begin
+        slots_hold_samples = 1'b0;
+      end
+    end
+  end
+
+  fifo_write_count_matches :
+  assert property (@(posedge core_clk) disable iff (!samples_checked)
+      write_bin == FIFO_PTR_W'(written_q));
+
+  fifo_read_count_matches :
+  assert property (@(posedge core_clk) disable iff (!samples_checked)
+      read_bin == FIFO_PTR_W'(emitted_q) + FIFO_PTR_W'(core_sample_valid));
+
+  fifo_in_flight_matches :
+  assert property (@(posedge core_clk) disable iff (!samples_checked)
+      INDEX_W'(written_q - emitted_q) ==
+      INDEX_W'(FIFO_PTR_W'(write_bin - read_bin)) + INDEX_W'(core_sample_valid));
+
+  fifo_slots_hold_samples :
+  assert property (@(posedge core_clk) disable iff (!samples_checked) slots_hold_samples);
+
+  fifo_sample_in_order :
+  assert property (@(posedge core_clk) disable iff (!samples_checked)
+      core_sample_valid |-> core_sample == written_model[emitted_q]);
+
 endmodule
 
 bind ppy_ingress_fifo ppy_ingress_fifo_checker u_fifo_checker (
@@ -130,7 +203,12 @@ bind ppy_ingress_fifo ppy_ingress_fifo_checker u_fifo_checker (
     .read_bin       (read_bin),
     .read_gray      (read_gray),
     .read_gray_fe   (read_gray_fe),
-    .write_gray_core(write_gray_core)
+    .write_gray_core(write_gray_core),
+    .fe_i(fe_i),
+    .fe_q(fe_q),
+    .core_sample_valid(core_sample_valid),
+    .core_sample(core_sample),
+    .storage(storage)
 );
 
 /* verilator lint_on SYNCASYNCNET */
