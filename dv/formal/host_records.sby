@@ -4,9 +4,10 @@
 # order: bounded check of sequence numbers, drop counts and RING_DONE steps, depth 22. A full
 # FIFO first appears at step 6, the write pointer wraps at step 8, the read pointer at step 14
 # and RING_DONE at step 20.
-# payload: bounded check of one followed record, beat by beat, depth 12, past the full FIFO and
-# the write pointer wrap. The read pointer wrap is out of its reach (the solver time doubles with
-# every step there) and rests on the order check.
+# payload: bounded check of one followed record, beat by beat, depth 15, past the full FIFO and
+# both pointer wraps. The RING_DONE wrap (step 20) is out of its reach, because the solver time
+# doubles with every step there. The beats do not depend on the ring slot, and the RING_DONE steps
+# are checked by the order check.
 # reach: covers of a full FIFO, both pointer wraps, a drop, the overflow record, an error
 # response and a RING_DONE wrap (step 20), depth 22
 [tasks]
@@ -18,13 +19,13 @@ reach
 order: mode bmc
 order: depth 22
 payload: mode bmc
-payload: depth 12
+payload: depth 15
 reach: mode cover
 reach: depth 22
 
 [engines]
 order: smtbmc yices
-payload: smtbmc yices
+payload: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]

@@ -186,4 +186,24 @@ module ppy_sec_sync_pool_formal
   sync_reach_own_region_read :
   cover property (@(posedge clk) rst_n && read && read_addr < LONG_BASE);
 
+  // Each pointer of the pool operation FIFO back at the first slot
+  logic [2:0] pushes_q;
+  logic [2:0] writes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushes_q <= '0;
+      writes_q <= '0;
+    end else begin
+      if (u_sync.fifo_push && pushes_q != '1) pushes_q <= pushes_q + 1'b1;
+      if (write && writes_q != '1) writes_q <= writes_q + 1'b1;
+    end
+  end
+
+  sync_reach_fifo_write_wrap :
+  cover property (@(posedge clk) rst_n && u_sync.fifo_push && pushes_q == 3'(NUM_CHANNELS));
+
+  sync_reach_fifo_read_wrap :
+  cover property (@(posedge clk) rst_n && write && writes_q == 3'(NUM_CHANNELS));
+
 endmodule

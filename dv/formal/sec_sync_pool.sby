@@ -1,9 +1,12 @@
 # Secondary sync accumulation pool (NUM_CHANNELS = 2) with the pool and start-time RAMs
 # replaced by stand-ins with free read data
-# reach: covers of a new holder writing after writes left by a cancelled job, and of the engine
-# reading a finished short job (step 28), depth 30
-# ownership: bounded check of region ownership and the spare-region holder, depth 30, past both
-# covers
+# reach: covers of a new holder writing after writes left by a cancelled job (step 9), of the
+# pool operation FIFO's write pointer (step 11) and read pointer (step 12) back at the first
+# slot, and of the engine reading a finished short job (step 28), depth 30
+# ownership: bounded check of region ownership and the spare-region holder, depth 30, past every
+# cover. The operation FIFO was not seen full within the depth, because prompts come at least
+# three clocks apart. Neither k-induction with the present assertions nor abc pdr (20 minutes)
+# closes the proof.
 [tasks]
 ownership
 reach
