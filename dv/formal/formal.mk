@@ -38,6 +38,7 @@ FORMAL_PROOFS := \
   host_records:payload \
   host_records:reach \
   sec_sync_pool:ownership \
+  sec_sync_pool:reads \
   sec_sync_pool:reach
 
 .PHONY: formal

@@ -10,7 +10,8 @@
 module ppy_sec_sync_pool_formal
   import ppy_pkg::*;
 #(
-    parameter int NUM_CHANNELS = 4
+    parameter int NUM_CHANNELS = 4,
+    parameter bit CHECK_ENGINE_READ = 1'b1
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -141,7 +142,7 @@ module ppy_sec_sync_pool_formal
 
   // The engine reads its own region, or the spare regions while it holds them
   sync_pool_read_owned :
-  assert property (@(posedge clk) !rst_n || !read ||
+  assert property (@(posedge clk) !CHECK_ENGINE_READ || !rst_n || !read ||
       (read_addr < LONG_BASE &&
        read_addr[POOL_ADDR_W-1:REGION_W] == (POOL_ADDR_W - REGION_W)'(u_sync.engine_channel)) ||
       (read_addr >= LONG_BASE && u_sync.long_busy_q &&
