@@ -2,12 +2,13 @@
 # order: unbounded proof (k-induction) of slots, level, full, empty and IDs
 # payload: bounded check of the popped marker and command ID end to end, depth 18. A full queue
 # first appears at step 18.
-# payload_small: the payload check on a copy of the package with a 4-entry queue, depth 12. The
-# queue is first full at step 6, the write pointer wraps at step 6 and the followed fifth command
-# leaves through the wrapped read pointer at step 8, so both wraps and a second lap of the write
-# pointer fall inside the depth.
+# payload_small: unbounded proof (k-induction, length 2) of the same checks on a copy of the
+# package with a 4-entry queue. The followed command's slot, ID and marker and the IDs of the
+# held slots are harness state, so the proof covers every full queue and pointer wrap. At 16
+# entries the induction step ran for more than 4 minutes without an answer.
 # reach: covers of a full queue and of a followed command popped, depth 20
-# reach_small: the same covers and both pointer wraps at 4 entries, depth 12
+# reach_small: at 4 entries, covers of a full queue and of the write pointer wrap (both step 6)
+# and of a followed command leaving through the wrapped read pointer (step 8), depth 12
 [tasks]
 order
 payload
@@ -20,8 +21,8 @@ order: mode prove
 order: depth 8
 payload: mode bmc
 payload: depth 18
-payload_small: mode bmc
-payload_small: depth 12
+payload_small: mode prove
+payload_small: depth 2
 reach: mode cover
 reach: depth 20
 reach_small: mode cover

@@ -199,4 +199,49 @@ module ppy_host_cmd_queue_formal
   queue_next_id :
   assert property (@(posedge clk) disable iff (!rst_n) u_queue.next_id_q == next_id_q);
 
+  // Induction strengthening on the stored entries. Held slots carry
+  // consecutive IDs from the head on, and only the followed command's slot
+  // carries the marker and its ID. IDs are chained slot to slot, because an
+  // ID written as an offset from the head left the solver stuck on adder
+  // identities.
+  localparam int BODY_W = NUM_ARGS * ARG_W + 8;
+  localparam int ENTRY_W = CMD_ID_W + BODY_W;
+
+  logic [ENTRY_W-1:0] stored_entry[CMD_QUEUE_DEPTH];
+  logic               slot_held   [CMD_QUEUE_DEPTH];
+  logic [  PTR_W-1:0] last_slot;
+
+  assign last_slot = u_queue.tail_q - 1'b1;
+
+  always_comb begin
+    for (int slot = 0; slot < CMD_QUEUE_DEPTH; slot++) begin
+      stored_entry[slot] = u_queue.u_entries.g_flops.memory[slot];
+      slot_held[slot] = COUNT_W'(PTR_W'(PTR_W'(slot) - u_queue.head_q)) < count_q;
+    end
+  end
+
+  always_comb begin
+    if (CHECK_DATA && rst_n) begin
+      assert (next_id_q == pop_id_q + CMD_ID_W'(count_q));
+      for (int slot = 0; slot < CMD_QUEUE_DEPTH; slot++) begin
+        if (slot_held[slot]) begin
+          assert (stored_entry[slot][BODY_W-1:0] ==
+                  BODY_W'(tracking_q && PTR_W'(slot) == tracked_slot_q));
+          if (tracking_q && PTR_W'(slot) == tracked_slot_q) begin
+            assert (stored_entry[slot][ENTRY_W-1:BODY_W] == tracked_id_q);
+          end
+          if (PTR_W'(slot) == u_queue.head_q) begin
+            assert (stored_entry[slot][ENTRY_W-1:BODY_W] == pop_id_q);
+          end
+          if (PTR_W'(slot) == last_slot) begin
+            assert (stored_entry[slot][ENTRY_W-1:BODY_W] + 1'b1 == next_id_q);
+          end else begin
+            assert (stored_entry[(slot+1)%CMD_QUEUE_DEPTH][ENTRY_W-1:BODY_W] ==
+                    stored_entry[slot][ENTRY_W-1:BODY_W] + 1'b1);
+          end
+        end
+      end
+    end
+  end
+
 endmodule
