@@ -1,10 +1,10 @@
 // Formal harness of the host command queue
 //
 // Pushes are gated by full and pops by empty, as the register file and the
-// dispatcher do. We follow one command, picked at a free time. The unbounded
+// dispatcher do. We follow one command, picked at a free time. The order
 // proof checks the slot it was written to: nothing overwrites that slot while
-// the command waits, and the pop that reaches it reads that slot. The bounded
-// check follows the popped entry end to end. There the opcode carries a marker
+// the command waits, and the pop that reaches it reads that slot. The data
+// checks follow the popped entry end to end. There the opcode carries a marker
 // bit that only the followed command sets and the arguments are held at zero,
 // because free arguments made the solver too slow. Every pop then checks the
 // marker and the command ID, so a skipped or repeated entry is caught.

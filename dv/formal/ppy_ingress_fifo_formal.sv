@@ -112,9 +112,9 @@ module ppy_ingress_fifo_formal
 
   // The followed sample is checked once, because the index count wraps and
   // would meet the followed index again 64 samples later.
-  logic tracked_gone_q;
+  logic               tracked_gone_q;
 
-  assign in_flight   = written_q - emitted_q;
+  assign in_flight = written_q - emitted_q;
   assign tracked_now = core_sample_valid && tracked_q && !tracked_gone_q
       && emitted_q == tracked_index_q;
 

@@ -7,28 +7,28 @@ module ppy_ingress_fifo_checker
   import ppy_pkg::*;
   import ppy_ingress_pkg::*;
 (
-    input logic                  fe_clk,
-    input logic                  core_clk,
-    input logic                  fe_rst_n,
-    input logic                  fe_valid,
-    input logic                  pending_gap,
-    input logic                  write_rst_n,
-    input logic                  read_rst_n,
-    input logic                  write_en,
-    input logic                  full,
-    input logic                  read_en,
-    input logic                  empty,
-    input logic [FIFO_PTR_W-1:0] write_bin,
-    input logic [FIFO_PTR_W-1:0] write_gray,
-    input logic [FIFO_PTR_W-1:0] read_bin,
-    input logic [FIFO_PTR_W-1:0] read_gray,
-    input logic [FIFO_PTR_W-1:0] read_gray_fe,
-    input logic [FIFO_PTR_W-1:0] write_gray_core,
-    input logic [SAMPLE_CODE_W-1:0] fe_i,
-    input logic [SAMPLE_CODE_W-1:0] fe_q,
-    input logic core_sample_valid,
-    input fe_sample_t core_sample,
-    input fe_sample_t storage[FIFO_DEPTH]
+    input logic                           fe_clk,
+    input logic                           core_clk,
+    input logic                           fe_rst_n,
+    input logic                           fe_valid,
+    input logic                           pending_gap,
+    input logic                           write_rst_n,
+    input logic                           read_rst_n,
+    input logic                           write_en,
+    input logic                           full,
+    input logic                           read_en,
+    input logic                           empty,
+    input logic       [   FIFO_PTR_W-1:0] write_bin,
+    input logic       [   FIFO_PTR_W-1:0] write_gray,
+    input logic       [   FIFO_PTR_W-1:0] read_bin,
+    input logic       [   FIFO_PTR_W-1:0] read_gray,
+    input logic       [   FIFO_PTR_W-1:0] read_gray_fe,
+    input logic       [   FIFO_PTR_W-1:0] write_gray_core,
+    input logic       [SAMPLE_CODE_W-1:0] fe_i,
+    input logic       [SAMPLE_CODE_W-1:0] fe_q,
+    input logic                           core_sample_valid,
+    input fe_sample_t                     core_sample,
+    input fe_sample_t                     storage          [FIFO_DEPTH]
 );
 
   function automatic logic [FIFO_PTR_W-1:0] gray_to_bin(logic [FIFO_PTR_W-1:0] gray);
@@ -124,7 +124,7 @@ module ppy_ingress_fifo_checker
   // write-side reset.
   localparam int INDEX_W = FIFO_PTR_W + 2;
 
-  fe_sample_t               written_model[2**INDEX_W];
+  fe_sample_t               written_model      [2**INDEX_W];
   logic       [INDEX_W-1:0] written_q;
   logic       [INDEX_W-1:0] emitted_q;
   logic                     read_alone_reset_q;
@@ -187,28 +187,28 @@ module ppy_ingress_fifo_checker
 endmodule
 
 bind ppy_ingress_fifo ppy_ingress_fifo_checker u_fifo_checker (
-    .fe_clk         (fe_clk),
-    .core_clk       (core_clk),
-    .fe_rst_n       (fe_rst_n),
-    .fe_valid       (fe_valid),
-    .pending_gap    (pending_gap),
-    .write_rst_n    (write_rst_n),
-    .read_rst_n     (read_rst_n),
-    .write_en       (write_en),
-    .full           (full),
-    .read_en        (read_en),
-    .empty          (empty),
-    .write_bin      (write_bin),
-    .write_gray     (write_gray),
-    .read_bin       (read_bin),
-    .read_gray      (read_gray),
-    .read_gray_fe   (read_gray_fe),
-    .write_gray_core(write_gray_core),
-    .fe_i(fe_i),
-    .fe_q(fe_q),
+    .fe_clk           (fe_clk),
+    .core_clk         (core_clk),
+    .fe_rst_n         (fe_rst_n),
+    .fe_valid         (fe_valid),
+    .pending_gap      (pending_gap),
+    .write_rst_n      (write_rst_n),
+    .read_rst_n       (read_rst_n),
+    .write_en         (write_en),
+    .full             (full),
+    .read_en          (read_en),
+    .empty            (empty),
+    .write_bin        (write_bin),
+    .write_gray       (write_gray),
+    .read_bin         (read_bin),
+    .read_gray        (read_gray),
+    .read_gray_fe     (read_gray_fe),
+    .write_gray_core  (write_gray_core),
+    .fe_i             (fe_i),
+    .fe_q             (fe_q),
     .core_sample_valid(core_sample_valid),
-    .core_sample(core_sample),
-    .storage(storage)
+    .core_sample      (core_sample),
+    .storage          (storage)
 );
 
 /* verilator lint_on SYNCASYNCNET */
