@@ -34,7 +34,7 @@ smtbmc yices
 [script]
 order: read_slang -DSYNTHESIS -G CHECK_DATA=0 ppy_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
 payload: read_slang -DSYNTHESIS -G CHECK_DATA=1 ppy_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
-payload_small: read_slang -DSYNTHESIS -G CHECK_DATA=1 cmd_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
+payload_small: read_slang -DSYNTHESIS -G CHECK_DATA=1 -G CHECK_SLOTS=1 cmd_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
 reach: read_slang -DSYNTHESIS -G CHECK_DATA=1 ppy_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
 reach_small: read_slang -DSYNTHESIS -G CHECK_DATA=1 -G COVER_WRAP=1 cmd_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
 prep -top ppy_host_cmd_queue_formal

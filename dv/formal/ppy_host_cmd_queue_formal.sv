@@ -11,8 +11,9 @@
 module ppy_host_cmd_queue_formal
   import ppy_pkg::*;
 #(
-    parameter bit CHECK_DATA = 1'b0,
-    parameter bit COVER_WRAP = 1'b0
+    parameter bit CHECK_DATA  = 1'b0,
+    parameter bit CHECK_SLOTS = 1'b0,
+    parameter bit COVER_WRAP  = 1'b0
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -203,7 +204,8 @@ module ppy_host_cmd_queue_formal
   // consecutive IDs from the head on, and only the followed command's slot
   // carries the marker and its ID. IDs are chained slot to slot, because an
   // ID written as an offset from the head left the solver stuck on adder
-  // identities.
+  // identities. The bounded check at 16 entries leaves them out, because
+  // they made it run more than three times as long.
   localparam int BODY_W = NUM_ARGS * ARG_W + 8;
   localparam int ENTRY_W = CMD_ID_W + BODY_W;
 
@@ -221,7 +223,7 @@ module ppy_host_cmd_queue_formal
   end
 
   always_comb begin
-    if (CHECK_DATA && rst_n) begin
+    if (CHECK_SLOTS && rst_n) begin
       assert (next_id_q == pop_id_q + CMD_ID_W'(count_q));
       for (int slot = 0; slot < CMD_QUEUE_DEPTH; slot++) begin
         if (slot_held[slot]) begin
