@@ -98,3 +98,47 @@ pnr-unit:
 	  ! grep -q "violation type:" $$drc || { echo "router DRC violations in $$drc"; false; }
 	$(call sta_report,$(PNR_UNIT_BUILD),$(UNIT),WC,$(PNR_UNIT_RESULTS)/6_final.v,$(PNR_UNIT_BUILD)/report_slow.txt,$(UNIT) at 8 channels and 64 lanes by make pnr-unit UNIT=$(UNIT): slow corner (ASAP7 RVT SS 0.63 V 100 C) on the routed netlist,layout,$(PNR_UNIT_RESULTS)/6_final.spef)
 	$(call sta_report,$(PNR_UNIT_BUILD),$(UNIT),BC,$(PNR_UNIT_RESULTS)/6_final.v,$(PNR_UNIT_BUILD)/report_fast.txt,$(UNIT) at 8 channels and 64 lanes by make pnr-unit UNIT=$(UNIT): fast corner (ASAP7 RVT FF 0.77 V 25 C) on the routed netlist,layout,$(PNR_UNIT_RESULTS)/6_final.spef)
+
+# Netlist simulation in Icarus, outside CI
+#
+# make netlist-reset   ppy_top netlist from make synth-unit at 8 channels and 64 lanes, started
+#                      from X, every control output known for 500 clocks after reset
+#                      (NETLIST=<file> NETLIST_TOP=<module> for a unit netlist)
+# make netlist-test    the same netlist through the directed test, compared with the RTL run
+NETLIST_DIR := $(SYN_DIR)/netlist
+NETLIST_BUILD = $(BUILD)/netlist
+NETLIST_TOP ?= ppy_top
+NETLIST ?= $(call SYNTH_NETLIST,$(SYNTH_BUILD)/ppy_top,ppy_top)
+NETLIST_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_CELLS = $(sort $(wildcard $(NETLIST_CELL_DIR)/*RVT*.v)) $(NETLIST_CELL_DIR)/empty.v
+NETLIST_SOURCES = $(NETLIST) $(NETLIST_DIR)/ppy_macro_models.v $(NETLIST_CELLS)
+NETLIST_RTL_LISTS = $(RTL)/ppy_src.f $(RTL)/ppy_checkers.f
+
+.PHONY: netlist-reset netlist-test netlist-check
+
+netlist-check:
+	@test -n "$(FLOW_HOME)" -a -d "$(NETLIST_CELL_DIR)" || { echo "FLOW_HOME must point at the OpenROAD flow with the ASAP7 platform"; false; }
+	@test -f "$(NETLIST)" || { echo "no netlist at $(NETLIST): run make synth-unit UNIT=ppy_top UNIT_CHANNELS=8 UNIT_LANES=64"; false; }
+
+netlist-reset: netlist-check
+	@mkdir -p $(NETLIST_BUILD)/reset_$(NETLIST_TOP)
+	python3 $(NETLIST_DIR)/reset_tb.py $(NETLIST) $(NETLIST_TOP) $(NETLIST_BUILD)/reset_$(NETLIST_TOP)/reset_tb.v \
+	  > $(NETLIST_BUILD)/reset_$(NETLIST_TOP)/ports.txt
+	bash $(NETLIST_DIR)/run_icarus.sh $(NETLIST_BUILD)/reset_$(NETLIST_TOP) ppy_netlist_reset_tb "RESET CHECK PASSED" \
+	  $(NETLIST_BUILD)/reset_$(NETLIST_TOP)/reset_tb.v $(NETLIST_SOURCES)
+
+$(NETLIST_BUILD)/rtl/Vppy_netlist_test_tb: $(NETLIST_DIR)/ppy_netlist_test_tb.sv $(NETLIST_RTL_LISTS) $(wildcard $(RTL)/*/*.sv $(RTL)/*/*.f)
+	@mkdir -p $(@D)
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -DPPY_RTL \
+	  --top-module ppy_netlist_test_tb $(foreach list,$(NETLIST_RTL_LISTS),-F $(list)) $< \
+	  -j $(TB_JOBS) -CFLAGS -O1 -Mdir $(@D)/obj -o ../Vppy_netlist_test_tb > $(@D)/build.log 2>&1 || \
+	  { tail -n 40 $(@D)/build.log; exit 1; }
+
+netlist-test: netlist-check $(NETLIST_BUILD)/rtl/Vppy_netlist_test_tb
+	$(NETLIST_BUILD)/rtl/Vppy_netlist_test_tb +transcript=$(NETLIST_BUILD)/rtl/transcript.txt > $(NETLIST_BUILD)/rtl/run.log 2>&1 || true
+	@grep -qx "NETLIST TEST PASSED" $(NETLIST_BUILD)/rtl/run.log || { tail -n 20 $(NETLIST_BUILD)/rtl/run.log; echo "netlist-test: the RTL run failed"; false; }
+	bash $(NETLIST_DIR)/run_icarus.sh $(NETLIST_BUILD)/test_$(NETLIST_TOP) ppy_netlist_test_tb "NETLIST TEST PASSED" \
+	  $(NETLIST_DIR)/ppy_netlist_test_tb.sv $(NETLIST_SOURCES)
+	@diff $(NETLIST_BUILD)/rtl/transcript.txt $(NETLIST_BUILD)/test_$(NETLIST_TOP)/transcript.txt > $(NETLIST_BUILD)/test_$(NETLIST_TOP)/transcript.diff \
+	  || { head -n 20 $(NETLIST_BUILD)/test_$(NETLIST_TOP)/transcript.diff; echo "netlist-test: the netlist transcript differs from the RTL run"; false; }
+	@echo "netlist-test: $$(grep -c . $(NETLIST_BUILD)/rtl/transcript.txt) transcript lines identical to the RTL run"
