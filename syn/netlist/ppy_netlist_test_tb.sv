@@ -12,6 +12,8 @@ module ppy_netlist_test_tb;
   localparam [15:0] RegId = 16'h0000;
   localparam [15:0] RegVersion = 16'h0004;
   localparam [15:0] RegParams = 16'h0008;
+  localparam [15:0] RegSampleTimeLo = 16'h0018;
+  localparam [15:0] RegSampleTimeHi = 16'h001C;
   localparam [15:0] RegIrqStatus = 16'h0020;
   localparam [15:0] RegIrqMask = 16'h0024;
   localparam [15:0] RegCmdArg0 = 16'h0030;
@@ -23,6 +25,7 @@ module ppy_netlist_test_tb;
   localparam [15:0] RegRingDone = 16'h006C;
   localparam [15:0] RegRingCtrl = 16'h007C;
   localparam [15:0] RegSnapThreshold = 16'h0080;
+  localparam [15:0] RegBlockClocks = 16'h0088;
   localparam [15:0] RegBocMaskLo = 16'h00A0;
 
   localparam [7:0] OpAbort = 8'h02;
@@ -35,6 +38,8 @@ module ppy_netlist_test_tb;
 
   localparam [39:0] RingBase = 40'h5A_0001_2340;
   localparam integer Records = 3;
+  localparam integer BlockBudget = 7000;
+  localparam integer EndClock = 12000;
 
   reg core_clk = 1'b0;
   reg fe_clk = 1'b0;
@@ -183,6 +188,8 @@ module ppy_netlist_test_tb;
     if (m_axi_wvalid !== 1'b0 && m_axi_wvalid !== 1'b1) fail("m_axi_wvalid unknown");
     if (m_axi_bready !== 1'b0 && m_axi_bready !== 1'b1) fail("m_axi_bready unknown");
     if (irq !== 1'b0 && irq !== 1'b1) fail("irq unknown");
+    if (core_rst_n && ^{s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid} === 1'bx)
+      fail("host port control output unknown");
     if (aw_fire) begin
       $fwrite(transcript, "clock %0d aw id %h addr %h len %h size %h burst %h cache %h prot %h\n", clock_count,
               m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache,
@@ -391,6 +398,17 @@ module ppy_netlist_test_tb;
     if (data[1] !== 1'b0) fail("CMD_REJECTED not cleared");
     repeat (2) @(posedge core_clk);
     if (irq !== 1'b0) fail("irq still raised after the clear");
+
+    // First block through the correlator, with no channel running
+    while (clock_count < EndClock) @(posedge core_clk);
+    #(Drive);
+    read_register(RegBlockClocks, data);
+    if (data[13:0] == 0 || data[13:0] > BlockBudget || data[29:16] < data[13:0])
+      fail("BLOCK_CLOCKS out of range after the first block");
+    read_register(RegSampleTimeLo, data);
+    if (data < 1024) fail("fewer samples than one block");
+    read_register(RegSampleTimeHi, data);
+    if (data !== 32'd0) fail("sample time above 32 bits");
 
     for (record = 0; record < 8 * Records; record = record + 1)
       $fwrite(transcript, "beat %0d %h\n", record, beats[record]);
