@@ -13,12 +13,16 @@ RESETS = {"core_rst_n": "core_clk", "fe_rst_n": "fe_clk"}
 def read_ports(netlist, top):
     ports = []
     inside = False
+    listed = ""
     header = re.compile(r"^\s*module\s+\\?" + re.escape(top) + r"\s*\(")
     with open(netlist) as source:
         for line in source:
             if not inside:
                 inside = bool(header.match(line))
+                listed = line.split("(", 1)[1] if inside else ""
                 continue
+            if ";" not in listed:
+                listed += line
             if line.lstrip().startswith("endmodule"):
                 break
             match = PORT.match(line)
@@ -30,6 +34,12 @@ def read_ports(netlist, top):
         sys.exit(f"module {top} not found in {netlist}")
     if not ports:
         sys.exit(f"no ports read for {top}")
+
+    # Every port of the header must have a declaration that was read
+    names = {name.strip().lstrip("\\") for name in listed.split(")")[0].split(",")}
+    declared = {name for _, name, _, _, _ in ports}
+    if names != declared:
+        sys.exit(f"ports of {top} not read: {sorted(names ^ declared)}")
     return ports
 
 
