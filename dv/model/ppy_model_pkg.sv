@@ -850,7 +850,8 @@ package ppy_model_pkg;
         sm = spacing;
         se = -15;
       end else begin
-        spacing = 43691 - 2 * longint'(settings.d1) * longint'(code_rate >> 16);
+        spacing = (modulation == MOD_TMBOC ? 24164 : 43691) -
+            2 * longint'(settings.d1) * longint'(code_rate >> 16);
         if (spacing < 256) spacing = 256;
         if (spacing > 65535) spacing = 65535;
         sm = spacing;
@@ -2948,10 +2949,11 @@ pending, BUSY expected", cmd.id, index));
       store.gap_blocks[kept/BLOCK] = 1'b1;
     endfunction
 
-    // Early spacing past the linear range of a BOC(1,1) or TMBOC main lobe
+    // Early spacing past the BOC(1,1) main lobe, or past the BOC(6,1) one for TMBOC
     static function bit boc_spacing_bad(longint unsigned d1, longint unsigned modulation,
                                         longint unsigned spc);
-      return (modulation == MOD_BOC11 || modulation == MOD_TMBOC) && 3 * d1 >= spc;
+      return (modulation == MOD_BOC11 && 3 * d1 >= spc) ||
+          (modulation == MOD_TMBOC && 12 * d1 >= spc);
     endfunction
 
     // Statuses the specification allows for a command, by its ordered checks

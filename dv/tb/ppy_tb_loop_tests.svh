@@ -5,15 +5,22 @@
 // rate keeps a period at 0.1 ms, so the three intervals are 0.1, 2 and 10 ms and the test fits a
 // CI run; the bandwidths are three times the 10 and 5 Hz of the requirements' example so that the
 // loop moves within the run. Channel A takes both changes, channel B only the first and channel
-// C none, so B is the run without the second change and C the run without the first. Every
-// update of A in the window after a change must keep its phase error within the largest error of
-// the run without that change over the window and the same span before it.
+// C none, so B is the run without the second change and C the run without the first.
+//
+// The signal's carrier phase is set to the NCO's phase at the start block, so no phase pull-in
+// is left and the only error is the loop's lag behind the Doppler rate. Every UPDATE of A after
+// a change is compared with the phase error of the run without the change over the same samples
+// (the mean of that run's updates weighted by their overlap with A's interval). The two may
+// differ by the transients that Interval changes gives for a tcoh change and for a cut interval,
+// with 5% on top, plus one discriminator LSB for each side's rounding.
 class ppy_tb_test_loop_continuity extends ppy_tb_test;
   localparam int CodeLength = 1023;
+  localparam int Period = 4092;
   localparam int PllFast = 240;
   localparam int PllSlow = 120;
   localparam int DllBw = 8;
   localparam real RateHzS = 38.0;
+  localparam real LsbDegrees = 360.0 / 65536.0;
   localparam longint unsigned FirstChange = 40 * 1024;
   localparam longint unsigned SecondChange = 200 * 1024;
   localparam longint unsigned RunEnd = 720 * 1024;
@@ -38,23 +45,42 @@ class ppy_tb_test_loop_continuity extends ppy_tb_test;
     env.command(OP_RECFG, args, ACK_OK, ack, what);
   endtask
 
-  // Largest phase error in degrees of a channel's UPDATE records in [from, to)
-  function real largest(int channel, longint from, longint to, output int count);
-    real result = 0.0;
-    count = 0;
+  // Sample times, phase errors in degrees and TRUNCATED flags of a channel's UPDATE records
+  function void updates(int channel, ref longint times[$], ref real degrees[$], ref bit cut[$]);
     foreach (env.records[n]) begin
       bit [511:0] record = env.records[n];
-      longint t = longint'(record_time(record));
-      if (record_type(record) == REC_UPDATE && record_channel(record) == channel && t >= from &&
-          t < to) begin
+      if (record_type(record) == REC_UPDATE && record_channel(record) == channel) begin
         bit [63:0] beat = record_beat(record, 3);
-        real degrees = 360.0 * real'($signed(beat[31:0])) / 65536.0;
-        if (degrees < 0.0) degrees = -degrees;
-        if (degrees > result) result = degrees;
-        count++;
+        times.push_back(longint'(record_time(record)));
+        degrees.push_back(360.0 * real'($signed(beat[31:0])) / 65536.0);
+        cut.push_back(((record_flags(record) >> FLAG_TRUNCATED) & 1) == 1);
       end
     end
-    return result;
+  endfunction
+
+  // Phase error of a run over the samples [from, to), from its updates weighted by overlap
+  function real mean_over(const ref longint times[$], const ref real degrees[$],
+                          input longint from, longint to, output longint covered);
+    real total = 0.0;
+    covered = 0;
+    for (int k = 1; k < times.size(); k++) begin
+      longint low = times[k-1] > from ? times[k-1] : from;
+      longint high = times[k] < to ? times[k] : to;
+      if (high > low) begin
+        total += degrees[k] * real'(high - low);
+        covered += high - low;
+      end
+    end
+    return covered > 0 ? total / real'(covered) : 0.0;
+  endfunction
+
+  // Mean phase transient of Interval changes in degrees, for a tcoh change and a cut of M
+  // samples out of N
+  function real transient(real t_old, real t_new, real t_cut, real t_whole);
+    real tcoh_term = RateHzS * (t_new * t_new - t_old * t_old) / 12.0;
+    real cut_term = RateHzS * t_cut * (t_whole - t_cut) / 2.0;
+    if (tcoh_term < 0.0) tcoh_term = -tcoh_term;
+    return 360.0 * (tcoh_term + cut_term);
   endfunction
 
   task automatic body();
@@ -63,6 +89,7 @@ class ppy_tb_test_loop_continuity extends ppy_tb_test;
     longint unsigned starts[3];
     longint unsigned changes[2];
     longint unsigned windows[2] = '{FirstWindow, SecondWindow};
+    int tcohs[3] = '{1, 20, 100};
     int channels[3];
     channels[0] = rng.below(env.num_channels);
     channels[1] = (channels[0] + 1) % env.num_channels;
@@ -82,8 +109,22 @@ class ppy_tb_test_loop_continuity extends ppy_tb_test;
 
     foreach (channels[k])
       env.track(channels[k], DescL5, signal, 0, 2, 4, 1, PllFast, 0, DllBw, starts[k]);
-    if (starts[0] != starts[1] || starts[0] != starts[2])
-      $display("loop continuity: start blocks %0d %0d %0d", starts[0], starts[1], starts[2]);
+    if (starts[0] != starts[1] || starts[0] != starts[2]) begin
+      $error("loop continuity: start blocks %0d %0d %0d differ, so the runs cannot be compared",
+             starts[0], starts[1], starts[2]);
+      return;
+    end
+
+    // Carrier phase zero at the first sample of the start block, where the NCO starts at zero
+    if (env.fe.generator_time > 1024 * starts[0] + 64'(env.fe.generator_offset)) begin
+      $error("loop continuity: the start block %0d was generated before its TRK was answered",
+             starts[0]);
+      return;
+    end
+    begin
+      real cycles = signal.carrier_cycles(env.fe.time_of(1024 * starts[0]));
+      signal.phase_at_zero -= cycles - $floor(cycles);
+    end
 
     // tcoh 1 -> 20 on A and B, then 20 -> 100 with the PLL halved on A
     while (env.fe.core_time < 1024 * starts[0] + FirstChange) @(posedge env.fe_vif.clk);
@@ -97,26 +138,56 @@ class ppy_tb_test_loop_continuity extends ppy_tb_test;
     env.drain();
 
     for (int c = 0; c < 2; c++) begin
-      int seen_count;
-      int reference_count;
-      int reference = c == 0 ? channels[2] : channels[1];
-      // signed times, as a window may reach back before the first sample
-      real seen = largest(channels[0], longint'(changes[c]), longint'(changes[c] + windows[c]),
-                          seen_count);
-      real envelope = largest(reference, longint'(changes[c]) - longint'(windows[c]),
-                              longint'(changes[c] + windows[c]), reference_count);
-      int earlier_count;
-      real earlier = largest(channels[0], longint'(changes[c]) - longint'(windows[c]),
-                             longint'(changes[c]), earlier_count);
-      $display("loop continuity: change %0d at sample %0d, largest phase error %.3f deg over %0d \
-updates (%.3f deg before), envelope without the change %.3f deg over %0d updates", c + 1,
-               changes[c], seen, seen_count, earlier, envelope, reference_count);
-      if (seen_count < 2 || reference_count < 4)
-        $error("loop continuity: change %0d has %0d updates after it and %0d in its reference",
-               c + 1, seen_count, reference_count);
-      else if (seen > envelope)
-        $error("loop continuity: change %0d moves the phase error to %.3f deg, %.3f deg without it",
-               c + 1, seen, envelope);
+      longint seen_times[$], reference_times[$];
+      real seen[$], reference[$];
+      bit seen_cut[$], reference_cut[$];
+      int compared = 0;
+      real largest = 0.0;
+      real first_error = 0.0;
+      real first_margin = 0.0;
+      real t_old = real'(tcohs[c] * Period) / SampleRateHz;
+      real t_new = real'(tcohs[c+1] * Period) / SampleRateHz;
+      real t_cut = 0.0;
+      updates(channels[0], seen_times, seen, seen_cut);
+      updates(c == 0 ? channels[2] : channels[1], reference_times, reference, reference_cut);
+      for (int k = 1; k < seen_times.size(); k++) begin
+        longint covered;
+        real expected;
+        real margin;
+        real deviation;
+        if (seen_times[k] <= longint'(changes[c]) ||
+            seen_times[k] > longint'(changes[c] + windows[c]))
+          continue;
+
+        // The swap's own dump, cut when it lies inside an interval, sets the cut transient
+        if (seen_cut[k]) begin
+          t_cut = real'(seen_times[k] - seen_times[k-1]) / SampleRateHz;
+          continue;
+        end
+        expected = mean_over(reference_times, reference, seen_times[k-1], seen_times[k], covered);
+        if (covered < seen_times[k] - seen_times[k-1]) continue;
+        margin = 1.05 * transient(t_old, t_new, t_cut, t_old) + 2.0 * LsbDegrees;
+        deviation = seen[k] - expected;
+        if (compared == 0) begin
+          first_error  = deviation;
+          first_margin = margin;
+        end
+        if ((deviation < 0.0 ? -deviation : deviation) > largest)
+          largest = deviation < 0.0 ? -deviation : deviation;
+        $display("loop continuity: change %0d, update at %0d: %.4f deg, %.4f deg without the \
+change, margin %.4f deg", c + 1, seen_times[k], seen[k], expected, margin);
+        if (deviation > margin || deviation < -margin)
+          $error("loop continuity: change %0d, update at %0d has phase error %.4f deg, %.4f deg \
+without the change, more than %.4f deg apart", c + 1, seen_times[k], seen[k], expected, margin);
+        compared++;
+      end
+      if (compared < 1)
+        $error("loop continuity: change %0d has no update to compare within its window", c + 1);
+      else
+        $display("loop continuity: change %0d at sample %0d, %0d updates compared, largest \
+deviation %.4f deg; a phase step of more than %.4f deg at the change is caught", c + 1,
+                 changes[c], compared, largest, first_margin + (first_error < 0.0 ?
+                 -first_error : first_error));
     end
   endtask
 endclass
@@ -177,5 +248,380 @@ class ppy_tb_test_boc_spacing extends ppy_tb_test;
     args[5] = common_word5(1, 80, 0, 16);
     env.command(OP_RECFG, args, ACK_OK, ack, "RECFG BOC(1,1) to d1 13");
     wait_dumps(channel, env.dumps[channel].size() + 2, 5_500_000);
+  endtask
+endclass
+
+typedef class ppy_tb_random_coverage;
+
+// Reconfiguration of a wiped pilot that tracks at 20 periods a dump. The setup is the short one
+// of the sync tests (1,023 chips at 10.23 Mcps, so a period is 0.1 ms), with a 10-bit overlay so
+// that a secondary epoch falls in the middle of every interval. The model checks every dump and
+// every UPDATE bit-exactly, the truncated ones with their zero discriminators included, and the
+// test checks where each swap lands and how the dumps around it are flagged and spaced.
+virtual class ppy_tb_test_wiped_recfg extends ppy_tb_test_sync;
+  localparam int Period = 4092;
+  localparam int Length = 10;
+  localparam int Tcoh = 20;
+  localparam int PllBw = 100;
+  localparam int DllBw = 8;
+
+  ppy_tb_signal signal;
+  int channel;
+  longint unsigned wipe_time;
+  ppy_tb_random_coverage coverage;
+
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+    coverage = new();
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 6_000_000;
+  endfunction
+
+  // Track, synchronize with K = 2 and wait for the first wiped dump
+  task automatic wiped_channel();
+    bit code[];
+    bit overlay[];
+    bit [511:0] ack;
+    longint unsigned start;
+    longint unsigned grid;
+    int restart_index = Length - 3 - rng.below(3);
+    channel = rng.below(env.num_channels);
+    setup_bands();
+    env.set_ctrl(0, 1);
+    random_code(code, 1023);
+    env.load_code(9, code);
+    random_code(overlay, Length);
+    env.load_secondary(60, overlay);
+
+    // SYNC goes in 600 samples after epoch 6, so the restart takes epoch 7
+    grid = env.fe.core_time + 3000;
+    signal = sync_signal(code, overlay, grid, (restart_index - 7 + 10 * Length) % Length, 55.0);
+    env.fe.signals.push_back(signal);
+    env.track(channel, DescFixed, signal, 9, 2, 4, 1, 120, 0, DllBw, start);
+    while (env.fe.core_time < grid + 6 * Period + 600) @(posedge env.fe_vif.clk);
+    sync(channel, 60, Length, 2, Tcoh, PllBw, 0, DllBw, ACK_OK, ack, "SYNC then tcoh 20");
+    wait_swaps(channel, 2, clocks_for(3 * Length + 4, Period));
+    wait_wiped_dumps(channel, 1, clocks_for(Tcoh + 2, Period));
+    check_sync_truth(channel, signal, Length, 2, 0, 1, Tcoh, Period);
+    env.note_settings(channel, 2, 4, Tcoh);
+    wipe_time = env.swaps.exists(channel) && env.swaps[channel].size() > 1 ?
+        record_time(env.swaps[channel][1]) : 0;
+  endtask
+
+  // RECFG pushed at a sample time; returns the SWAP record it led to
+  task automatic reconfigure(longint unsigned push_time, bit secondary_epoch, int tcoh, int pll_bw,
+                             output bit [511:0] swap, output bit [511:0] ack);
+    int swaps_before = env.swaps.exists(channel) ? env.swaps[channel].size() : 0;
+    swap = '0;
+    while (env.fe.core_time < push_time) @(posedge env.fe_vif.clk);
+    recfg(channel, secondary_epoch, 2, 4, tcoh, pll_bw, 0, DllBw, ACK_OK, ack, $sformatf(
+          "RECFG to tcoh %0d and PLL %0d at the next %s epoch", tcoh, pll_bw,
+          secondary_epoch ? "secondary" : "code"));
+    if (ack == '0 || env.ack_status(ack) != ACK_OK) return;
+    wait_swaps(channel, swaps_before + 1, clocks_for(Length + 2, Period));
+    if (env.swaps.exists(channel) && env.swaps[channel].size() > swaps_before)
+      swap = env.swaps[channel][swaps_before];
+  endtask
+
+  function int dump_at(longint unsigned t);
+    if (env.dumps.exists(channel))
+      foreach (env.dumps[channel][n]) if (record_time(env.dumps[channel][n]) == t) return n;
+    return -1;
+  endfunction
+
+  function int update_at(longint unsigned t);
+    foreach (env.records[n])
+    if (record_type(env.records[n]) == REC_UPDATE && record_channel(env.records[n]) == channel &&
+        record_time(env.records[n]) == t)
+      return n;
+    return -1;
+  endfunction
+
+  // The dump at the swap closes the old generation, truncated when the swap lies inside its
+  // interval, and its UPDATE has zero discriminators then. The next interval runs new_tcoh
+  // periods from the swap.
+  function void check_cut(bit [511:0] swap, int old_tcoh, int new_tcoh, string what);
+    longint unsigned t = record_time(swap);
+    int at = dump_at(t);
+    bit [511:0] closing;
+    bit expect_cut;
+    longint unsigned opened;
+    int update;
+    if (swap == '0) begin
+      $error("%s: no SWAP record", what);
+      return;
+    end
+    if (at < 1 || at + 1 >= env.dumps[channel].size()) begin
+      $error("%s: no dump at the swap epoch %0d, or none around it", what, t);
+      return;
+    end
+    closing = env.dumps[channel][at];
+    opened = record_time(env.dumps[channel][at-1]);
+    expect_cut = t - opened < 64'(old_tcoh * Period) - 4;
+    if (flag(closing, FLAG_TRUNCATED) != expect_cut ||
+        flag(closing, FLAG_LOOP_SKIPPED) != expect_cut)
+      $error("%s: dump at the swap %0d, %0d samples into a %0d-period interval, has TRUNCATED %0d \
+and LOOP_SKIPPED %0d", what, t, t - opened, old_tcoh, flag(closing, FLAG_TRUNCATED),
+             flag(closing, FLAG_LOOP_SKIPPED));
+    if (record_generation(closing) + 1 != record_generation(swap) % 65536)
+      $error("%s: dump at the swap has generation %0d, SWAP %0d", what,
+             record_generation(closing), record_generation(swap));
+    update = update_at(t);
+    if (update < 0) $error("%s: no UPDATE for the dump at the swap %0d", what, t);
+    else begin
+      bit [63:0] angles = record_beat(env.records[update], 3);
+      bit [63:0] code = record_beat(env.records[update], 4);
+      if (expect_cut && (angles != 0 || code[31:0] != 0))
+        $error("%s: UPDATE of the truncated dump carries discriminators %h %h", what, angles,
+               code[31:0]);
+    end
+
+    // The next interval ends new_tcoh periods on, unless a later swap cuts it
+    begin
+      bit [511:0] next = env.dumps[channel][at+1];
+      longint unsigned spacing = record_time(next) - t;
+      longint unsigned full = 64'(new_tcoh * Period);
+      foreach (env.swaps[channel][k])
+      if (record_time(env.swaps[channel][k]) > t && record_time(env.swaps[channel][k]) - t < full)
+        full = record_time(env.swaps[channel][k]) - t;
+      if (spacing + 2 < full || spacing > full + 2)
+        $error("%s: first dump after the swap %0d samples on, %0d expected", what, spacing, full);
+      if (!flag(next, FLAG_FIRST_OF_GEN) || !flag(next, FLAG_WIPED))
+        $error("%s: first dump after the swap has flags %h", what, record_flags(next));
+    end
+    sample_swap(swap, flag(closing, FLAG_TRUNCATED));
+    $display("%s: swap at %0d, %0d samples into the interval, truncated %0d, generation %0d", what,
+             t, t - opened, flag(closing, FLAG_TRUNCATED), record_generation(swap));
+  endfunction
+
+  // The random test's swap cover points, which only these tests reach at a secondary epoch
+  function void sample_swap(bit [511:0] swap, bit truncated);
+    longint unsigned t = record_time(swap);
+    int kind = swap[2*64+4] ? ppy_tb_random_coverage::SwapRecfgSecondary :
+        ppy_tb_random_coverage::SwapRecfgCode;
+    int epoch = t % 1024 == 0 ? ppy_tb_random_coverage::EpochBlockStart :
+        (t % 8 == 0 ? ppy_tb_random_coverage::EpochGroupEdge :
+         ppy_tb_random_coverage::EpochInsideGroup);
+    coverage.swap_cg.sample(kind, epoch);
+    coverage.truncation_cg.sample(kind, truncated);
+  endfunction
+
+  task automatic wait_dump_after(longint unsigned t, int count);
+    longint unsigned limit = env.cycle + clocks_for(count * 20 + 2, Period);
+    while (env.cycle < limit && count_after(t) < count) @(posedge env.core_vif.clk);
+    if (count_after(t) < count)
+      $error("channel %0d: %0d dumps after %0d, %0d expected", channel, count_after(t), t, count);
+  endtask
+
+  function int count_after(longint unsigned t);
+    int count = 0;
+    if (env.dumps.exists(channel))
+      foreach (env.dumps[channel][n]) if (record_time(env.dumps[channel][n]) > t) count++;
+    return count;
+  endfunction
+endclass
+
+// A bandwidth RECFG at the next code epoch, six periods into a 20-period interval
+class ppy_tb_test_wiped_recfg_code extends ppy_tb_test_wiped_recfg;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task automatic body();
+    bit [511:0] swap;
+    bit [511:0] ack;
+    longint unsigned expected;
+    wiped_channel();
+    if (wipe_time == 0) return;
+    expected = wipe_time + (Tcoh + 6) * Period;
+    reconfigure(expected - Period / 2, 0, Tcoh, 60, swap, ack);
+    if (swap == '0) return;
+    if (record_time(swap) + 2 < expected || record_time(swap) > expected + 2)
+      $error("RECFG at the code epoch: swap at %0d, epoch expected at %0d", record_time(swap),
+             expected);
+    wait_dump_after(record_time(swap), 2);
+    check_cut(swap, Tcoh, Tcoh, "bandwidth RECFG at a code epoch");
+    env.check_lock(channel, 2, "wiped pilot after a cut interval");
+  endtask
+endclass
+
+// The same RECFG at the next secondary epoch, in the middle of the interval, and a second one
+// whose secondary epoch ends an interval
+class ppy_tb_test_wiped_recfg_secondary extends ppy_tb_test_wiped_recfg;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task automatic body();
+    bit [511:0] swaps[2];
+    bit [511:0] ack;
+    longint unsigned expected[2];
+    wiped_channel();
+    if (wipe_time == 0) return;
+    expected[0] = wipe_time + (Tcoh + Length) * Period;
+    reconfigure(wipe_time + Tcoh * Period + Period / 2, 1, Tcoh, 60, swaps[0], ack);
+    if (swaps[0] == '0) return;
+    expected[1] = record_time(swaps[0]) + Tcoh * Period;
+    reconfigure(expected[1] - Length * Period / 2, 1, Tcoh, 80, swaps[1], ack);
+    if (swaps[1] == '0) return;
+    foreach (swaps[k])
+    if (record_time(swaps[k]) + 2 < expected[k] || record_time(swaps[k]) > expected[k] + 2)
+      $error("RECFG %0d at the secondary epoch: swap at %0d, epoch expected at %0d", k,
+             record_time(swaps[k]), expected[k]);
+    foreach (swaps[k])
+    if (index_at(signal, swaps[k]) != 0 || !swaps[k][2*64+4])
+      $error("RECFG %0d: swap at %0d has secondary index %0d and condition bit %0d", k,
+             record_time(swaps[k]), index_at(signal, swaps[k]), swaps[k][2*64+4]);
+    wait_dump_after(record_time(swaps[1]), 1);
+    check_cut(swaps[0], Tcoh, Tcoh, "RECFG at a secondary epoch inside the interval");
+    check_cut(swaps[1], Tcoh, Tcoh, "RECFG at a secondary epoch that ends the interval");
+    env.check_lock(channel, 2, "wiped pilot after two secondary-epoch swaps");
+  endtask
+endclass
+
+// RECFGs that change tcoh and the PLL bandwidth together, pushed on the clock at which the
+// channel's slot reads the epoch's block, swept over it in 8-sample steps as in the epoch-clock
+// test. Each lands on that epoch or one period later, inside the running interval.
+class ppy_tb_test_wiped_recfg_clock extends ppy_tb_test_wiped_recfg;
+  localparam int Steps = 13;
+
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task automatic body();
+    int same_block = 0;
+    int later_block = 0;
+    int tcoh = Tcoh;
+    wiped_channel();
+    if (wipe_time == 0) return;
+    for (int step = 0; step < Steps; step++) begin
+      bit [511:0] swap;
+      bit [511:0] ack;
+      longint unsigned epoch = record_time(env.swaps[channel][$]);
+      longint unsigned epoch_block;
+      longint unsigned push_time;
+      longint unsigned swap_time;
+      int offset = 14 * channel - 20 + 8 * step;
+      int new_tcoh = step % 2 == 0 ? 10 : Tcoh;
+      do begin
+        epoch += Period;
+        epoch_block = epoch / 1024;
+        push_time   = 64'(longint'(1024 * (epoch_block + 1)) + longint'(offset));
+      end while (push_time < env.fe.core_time + 20);
+      reconfigure(push_time, 0, new_tcoh, step % 2 == 0 ? 80 : 120, swap, ack);
+      if (swap == '0) return;
+      swap_time = record_time(swap);
+      if (swap_time + 2 >= epoch && swap_time <= epoch + 2) same_block++;
+      else if (swap_time + 2 >= epoch + Period && swap_time <= epoch + Period + 2) later_block++;
+      else
+        $error("step %0d: swap at %0d, epochs at %0d and %0d", step, swap_time, epoch,
+               epoch + Period);
+      if (record_time(ack) < 1024 * (epoch_block + 1) && (swap_time + 2 < epoch ||
+                                                          swap_time > epoch + 2))
+        $error("step %0d: RECFG acknowledged at %0d before block %0d was complete, swap at %0d \
+instead of the epoch at %0d", step, record_time(ack), epoch_block, swap_time, epoch);
+      if (record_time(ack) >= 1024 * (epoch_block + 2) && swap_time + 2 >= epoch &&
+          swap_time <= epoch + 2)
+        $error("step %0d: RECFG acknowledged at %0d after block %0d was processed, swap at its \
+epoch %0d", step, record_time(ack), epoch_block, epoch);
+      tcoh = new_tcoh;
+    end
+    env.note_settings(channel, 2, 4, tcoh);
+    wait_dump_after(record_time(env.swaps[channel][$]), 2);
+    for (int k = 2; k < env.swaps[channel].size(); k++)
+      check_cut(env.swaps[channel][k], k == 2 ? Tcoh : (k % 2 == 1 ? 10 : Tcoh),
+                k % 2 == 0 ? 10 : Tcoh, $sformatf("epoch-clock RECFG %0d", k - 2));
+    $display("%0d swaps at the epoch of the RECFG's block, %0d one period later", same_block,
+             later_block);
+    if (same_block == 0 || later_block == 0)
+      $error("the sweep did not reach both sides of the slot");
+    env.check_lock(channel, 2, "wiped pilot after the epoch-clock sweep");
+  endtask
+endclass
+
+// TMBOC spacing factor on an L1C-like pilot with a 1,023-chip code (1 ms periods) at 40 samples a
+// chip. The channel tracks at d1 = 3, the widest spacing that keeps both taps on the BOC(6,1)
+// main lobe, and then at d1 = 1, and the model checks every UPDATE with its factor bit-exactly.
+class ppy_tb_test_tmboc_spacing extends ppy_tb_test;
+  localparam int Length = 1023;
+
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 6_000_000;
+  endfunction
+
+  task automatic body();
+    bit code[];
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    ppy_tb_signal signal;
+    longint unsigned start;
+    int channel = rng.below(env.num_channels);
+    setup_bands();
+    env.set_ctrl(0, 1);
+    random_code(code, Length);
+    env.load_code(20, code);
+    signal = make_signal(code, MOD_TMBOC, L1ChipRate, L1Carrier, 3.1e6, 950.0, 50.0,
+                         env.fe.core_time + 6000);
+    env.fe.signals.push_back(signal);
+    env.track(channel, DescL1c, signal, 20, 3, 6, 1, 80, 0, 8, start);
+    wait_dumps(channel, 6, 3_000_000);
+    env.check_lock(channel, 4, "TMBOC at d1 3");
+
+    args = '{default: 0};
+    args[0] = 32'(channel);
+    args[1] = {3'd0, 5'd2, 3'd0, 5'd1, 16'd0};
+    args[5] = common_word5(1, 80, 0, 16);
+    env.command(OP_RECFG, args, ACK_OK, ack, "RECFG TMBOC to d1 1");
+    wait_dumps(channel, env.dumps[channel].size() + 3, 2_000_000);
+  endtask
+endclass
+
+// TMBOC spacings past the BOC(6,1) main lobe: TRK and RECFG reject 12 d1 at or above the samples
+// per chip with BAD_SPACING, where BOC(1,1) rejects only from 3 d1
+class ppy_tb_test_tmboc_spacing_checks extends ppy_tb_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task automatic body();
+    bit code[];
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    ppy_tb_signal signal;
+    longint unsigned start;
+    int channel = rng.below(env.num_channels);
+    int other = (channel + 1) % env.num_channels;
+    setup_bands();
+    env.set_ctrl(0, 1);
+    random_code(code, 1023);
+    env.load_code(20, code);
+    signal = make_signal(code, MOD_TMBOC, L1ChipRate, L1Carrier, 3.1e6, -420.0, 50.0,
+                         env.fe.core_time + 6000);
+    env.fe.signals.push_back(signal);
+
+    // The first spacing past the lobe and the last one the BOC(1,1) rule admits
+    env.trk_args(args, other, DescL1c, signal, 20, 4, 8, 1, 80, 0, 8, env.fe.core_time - 1);
+    env.command(OP_TRK, args, ACK_BAD_SPACING, ack, "TRK TMBOC with d1 4 of 40");
+    env.trk_args(args, other, DescL1c, signal, 20, 13, 13, 1, 80, 0, 8, env.fe.core_time - 1);
+    env.command(OP_TRK, args, ACK_BAD_SPACING, ack, "TRK TMBOC with d1 13 of 40");
+    env.trk_args(args, other, DescE1, signal, 20, 13, 13, 1, 80, 0, 8, env.fe.core_time - 1);
+    env.command(OP_TRK, args, ACK_OK, ack, "TRK BOC(1,1) with d1 13 of 40");
+
+    env.track(channel, DescL1c, signal, 20, 3, 6, 1, 80, 0, 8, start);
+    args = '{default: 0};
+    args[0] = 32'(channel);
+    args[1] = {3'd0, 5'd6, 3'd0, 5'd3, 16'd0};
+    args[5] = common_word5(2, 80, 0, 8);
+    env.command(OP_RECFG, args, ACK_OK, ack, "RECFG TMBOC to d1 3 and tcoh 2");
+    wait_dumps(channel, 2, 1_500_000);
+    args[1] = {3'd0, 5'd8, 3'd0, 5'd4, 16'd0};
+    env.command(OP_RECFG, args, ACK_BAD_SPACING, ack, "RECFG TMBOC to d1 4");
   endtask
 endclass

@@ -177,6 +177,26 @@ package ppy_tb_pkg;
         ppy_tb_test_boc_spacing boc_spacing = new(env);
         return boc_spacing;
       end
+      "wiped_recfg_code": begin
+        ppy_tb_test_wiped_recfg_code wiped_recfg_code = new(env);
+        return wiped_recfg_code;
+      end
+      "wiped_recfg_secondary": begin
+        ppy_tb_test_wiped_recfg_secondary wiped_recfg_secondary = new(env);
+        return wiped_recfg_secondary;
+      end
+      "wiped_recfg_clock": begin
+        ppy_tb_test_wiped_recfg_clock wiped_recfg_clock = new(env);
+        return wiped_recfg_clock;
+      end
+      "tmboc_spacing": begin
+        ppy_tb_test_tmboc_spacing tmboc_spacing = new(env);
+        return tmboc_spacing;
+      end
+      "tmboc_spacing_checks": begin
+        ppy_tb_test_tmboc_spacing_checks tmboc_spacing_checks = new(env);
+        return tmboc_spacing_checks;
+      end
       default: begin
         ppy_tb_test search_test = make_search_test(name, env);
         return search_test != null ? search_test : make_random_test(name, env);

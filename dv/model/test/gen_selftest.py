@@ -224,11 +224,7 @@ class Loops:
         if (flags >> 1) & 1:
             e_p = e_f = e_d = 0
         a, b = interval_ratios(n, n_next)
-        p_spacing = d1 * (code_rate >> 16)
-        if modulation == 0:
-            sigma = (min(65535, max(4096, 65536 - p_spacing)), -15)
-        else:
-            sigma = (min(65535, max(256, 43691 - 2 * p_spacing)), -16)
+        sigma = spacing_factor(modulation, d1, code_rate)
         epoch = get(dump, 64, 48) % (1 << 24)
         cut = (epoch - self.e_prev) % (1 << 24) if not reseed else 0
         missing = n - cut if (flags >> 1) & 1 and 0 < cut < n else 0
@@ -268,6 +264,15 @@ class Loops:
         return (wc, wr), upd
 
 
+def spacing_factor(modulation, d1, code_rate):
+    """DLL spacing factor; the unused modulation 3 takes the BOC(1,1) constant."""
+    p_spacing = d1 * (code_rate >> 16)
+    if modulation == 0:
+        return (min(65535, max(4096, 65536 - p_spacing)), -15)
+    lobe = 24164 if modulation == 2 else 43691
+    return (min(65535, max(256, lobe - 2 * p_spacing)), -16)
+
+
 def spec_example(gains):
     """Figures of the worked examples in the Loop arithmetic section."""
     u, x, ux, j = loop_row(80, 40920)
@@ -278,6 +283,9 @@ def spec_example(gains):
     assert gain_apply(1043, g3) == 14_062_247 and gain_apply(1043, g2) == 1_235_012_128
     a, b = interval_ratios(40920, 818400)
     assert a == (40961, -11) and b == (52430, -20) and pf_mul(g1, b) == (40320, -40), (a, b)
+    assert spacing_factor(0, 4, 107_374_182) == (58984, -15)
+    assert spacing_factor(1, 4, 107_374_182) == (30587, -16)
+    assert spacing_factor(2, 2, 107_374_182) == (17612, -16)
 
 
 class Scenario:
