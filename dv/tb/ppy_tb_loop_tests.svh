@@ -8,11 +8,17 @@
 // C none, so B is the run without the second change and C the run without the first.
 //
 // The signal's carrier phase is set to the NCO's phase at the start block, so no phase pull-in
-// is left and the only error is the loop's lag behind the Doppler rate. Every UPDATE of A after
-// a change is compared with the phase error of the run without the change over the same samples
-// (the mean of that run's updates weighted by their overlap with A's interval). The two may
-// differ by the transients that Interval changes gives for a tcoh change and for a cut interval,
-// with 5% on top, plus one discriminator LSB for each side's rounding.
+// is left and the only error is the loop's lag behind the Doppler rate. Every UPDATE of A in the
+// new generation after a change is compared with the phase error of the run without the change
+// over the same samples (the mean of that run's updates weighted by their overlap with A's
+// interval). The two may differ by the transients that Interval changes gives for a tcoh change
+// and for a cut interval, with 5% on top, plus one discriminator LSB for each side's rounding.
+// Those transients hold for a loop that has taken up the Doppler rate, which the loop here has
+// not within the run, so its word still lags the signal's frequency at the middle of the
+// interval it governs. Over an interval of T seconds a lag of f Hz moves A's mean phase by
+// f T / 2 cycles, while the run without the change corrects as it goes and its own mean moves
+// by at most the spread of its updates over the interval. We add both terms, the lag taken from
+// the generator's frequency and the word in A's dump.
 class ppy_tb_test_loop_continuity extends ppy_tb_test;
   localparam int CodeLength = 1023;
   localparam int Period = 4092;
@@ -58,20 +64,41 @@ class ppy_tb_test_loop_continuity extends ppy_tb_test;
     end
   endfunction
 
-  // Phase error of a run over the samples [from, to), from its updates weighted by overlap
+  // Phase error of a run over the samples [from, to), from its updates weighted by overlap,
+  // and the spread of those updates
   function real mean_over(const ref longint times[$], const ref real degrees[$],
-                          input longint from, longint to, output longint covered);
+                          input longint from, longint to, output longint covered,
+                          output real spread);
     real total = 0.0;
+    real low_degrees = 0.0;
+    real high_degrees = 0.0;
     covered = 0;
     for (int k = 1; k < times.size(); k++) begin
       longint low = times[k-1] > from ? times[k-1] : from;
       longint high = times[k] < to ? times[k] : to;
       if (high > low) begin
+        if (covered == 0 || degrees[k] < low_degrees) low_degrees = degrees[k];
+        if (covered == 0 || degrees[k] > high_degrees) high_degrees = degrees[k];
         total += degrees[k] * real'(high - low);
         covered += high - low;
       end
     end
+    spread = high_degrees - low_degrees;
     return covered > 0 ? total / real'(covered) : 0.0;
+  endfunction
+
+  // Signal frequency at the middle of the interval [from, to) less the carrier word that the
+  // channel's dump at to carries, in Hz
+  function real frequency_lag(int channel, ppy_tb_signal signal, longint from, longint to);
+    real middle = env.fe.time_of(64'((from + to) / 2));
+    real signal_hz = signal.if_hz + signal.doppler_hz + signal.doppler_rate_hz_s * middle;
+    foreach (env.dumps[channel][n])
+    if (longint'(record_time(env.dumps[channel][n])) == to) begin
+      bit [63:0] words = record_beat(env.dumps[channel][n], 7);
+      return signal_hz - real'($signed(words[31:0])) * SampleRateHz / TwoTo32;
+    end
+    $error("loop continuity: channel %0d has no dump at %0d", channel, to);
+    return 0.0;
   endfunction
 
   // Mean phase transient of Interval changes in degrees, for a tcoh change and a cut of M
@@ -148,6 +175,12 @@ class ppy_tb_test_loop_continuity extends ppy_tb_test;
       real t_old = real'(tcohs[c] * Period) / SampleRateHz;
       real t_new = real'(tcohs[c+1] * Period) / SampleRateHz;
       real t_cut = 0.0;
+      longint swap_time;
+      if (!env.swaps.exists(channels[0]) || env.swaps[channels[0]].size() != 2) begin
+        $error("loop continuity: channel A has no SWAP record for change %0d", c + 1);
+        continue;
+      end
+      swap_time = longint'(record_time(env.swaps[channels[0]][c]));
       updates(channels[0], seen_times, seen, seen_cut);
       updates(c == 0 ? channels[2] : channels[1], reference_times, reference, reference_cut);
       for (int k = 1; k < seen_times.size(); k++) begin
@@ -155,18 +188,23 @@ class ppy_tb_test_loop_continuity extends ppy_tb_test;
         real expected;
         real margin;
         real deviation;
-        if (seen_times[k] <= longint'(changes[c]) ||
-            seen_times[k] > longint'(changes[c] + windows[c]))
+        real lag_hz;
+        real spread;
+        real interval = real'(seen_times[k] - seen_times[k-1]) / SampleRateHz;
+
+        // The dump at the swap closes the old generation and sets the cut transient
+        if (seen_times[k] == swap_time && seen_cut[k])
+          t_cut = real'(seen_times[k] - seen_times[k-1]) / SampleRateHz;
+        if (seen_times[k-1] < swap_time || seen_times[k] > longint'(changes[c] + windows[c]))
           continue;
 
-        // The swap's own dump, cut when it lies inside an interval, sets the cut transient
-        if (seen_cut[k]) begin
-          t_cut = real'(seen_times[k] - seen_times[k-1]) / SampleRateHz;
-          continue;
-        end
-        expected = mean_over(reference_times, reference, seen_times[k-1], seen_times[k], covered);
+        expected = mean_over(reference_times, reference, seen_times[k-1], seen_times[k], covered,
+                             spread);
         if (covered < seen_times[k] - seen_times[k-1]) continue;
-        margin = 1.05 * transient(t_old, t_new, t_cut, t_old) + 2.0 * LsbDegrees;
+        lag_hz = frequency_lag(channels[0], signal, seen_times[k-1], seen_times[k]);
+        margin = 1.05 * transient(t_old, t_new, t_cut, t_old) +
+            360.0 * (lag_hz < 0.0 ? -lag_hz : lag_hz) * interval / 2.0 + spread +
+            2.0 * LsbDegrees;
         deviation = seen[k] - expected;
         if (compared == 0) begin
           first_error  = deviation;
@@ -175,7 +213,8 @@ class ppy_tb_test_loop_continuity extends ppy_tb_test;
         if ((deviation < 0.0 ? -deviation : deviation) > largest)
           largest = deviation < 0.0 ? -deviation : deviation;
         $display("loop continuity: change %0d, update at %0d: %.4f deg, %.4f deg without the \
-change, margin %.4f deg", c + 1, seen_times[k], seen[k], expected, margin);
+change (spread %.4f deg), word %.4f Hz off, margin %.4f deg", c + 1, seen_times[k], seen[k],
+                 expected, spread, lag_hz, margin);
         if (deviation > margin || deviation < -margin)
           $error("loop continuity: change %0d, update at %0d has phase error %.4f deg, %.4f deg \
 without the change, more than %.4f deg apart", c + 1, seen_times[k], seen[k], expected, margin);
@@ -185,8 +224,8 @@ without the change, more than %.4f deg apart", c + 1, seen_times[k], seen[k], ex
         $error("loop continuity: change %0d has no update to compare within its window", c + 1);
       else
         $display("loop continuity: change %0d at sample %0d, %0d updates compared, largest \
-deviation %.4f deg; a phase step of more than %.4f deg at the change is caught", c + 1,
-                 changes[c], compared, largest, first_margin + (first_error < 0.0 ?
+deviation %.4f deg; a phase step of more than %.4f deg at the swap is caught", c + 1,
+                 swap_time, compared, largest, first_margin + (first_error < 0.0 ?
                  -first_error : first_error));
     end
   endtask
