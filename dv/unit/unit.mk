@@ -96,3 +96,4 @@ include dv/unit/chan_mgr/chan_mgr.mk
 include dv/unit/loops/pll_variance.mk
 include dv/unit/search/search.mk
 include dv/unit/sec_sync/sec_sync.mk
+include dv/unit/ram/ram.mk

@@ -57,12 +57,16 @@ module ppy_ram_1r1w #(
     return best_kind;
   endfunction
 
+  // PPY_RAM_TILES selects the tile branch in simulation, against the
+  // testbench's tile models.
 `ifdef SYNTHESIS
-  localparam bit SYNTHESIS_BUILD = 1'b1;
+  localparam bit TILE_BUILD = 1'b1;
+`elsif PPY_RAM_TILES
+  localparam bit TILE_BUILD = 1'b1;
 `else
-  localparam bit SYNTHESIS_BUILD = 1'b0;
+  localparam bit TILE_BUILD = 1'b0;
 `endif
-  localparam bit USE_MACROS = SYNTHESIS_BUILD && (SMALL_MACROS || DEPTH * WIDTH > FLOP_LIMIT_BITS);
+  localparam bit USE_MACROS = TILE_BUILD && (SMALL_MACROS || DEPTH * WIDTH > FLOP_LIMIT_BITS);
 
   if (!USE_MACROS) begin : g_flops
     logic [WIDTH-1:0] memory[DEPTH];

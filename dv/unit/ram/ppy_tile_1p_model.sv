@@ -1,0 +1,62 @@
+// Cycle model of an ASAP7 one-port fakeram tile
+//
+// We model only what the tile's timing view promises: rd_out is launched by
+// the clock edge that samples a read (ce_in high, we_in low) and holds the
+// word until the next edge. The view gives no read data for a write cycle and
+// no hold behaviour, so rd_out turns to random bits after a write edge and
+// after the first idle edge. +ram_tile_hold keeps rd_out over idle edges, to
+// tell a client that leans on the hold from one that reads too late.
+module ppy_tile_1p_model #(
+    parameter  string NAME   = "tile",
+    parameter  int    DEPTH  = 64,
+    parameter  int    WIDTH  = 8,
+    localparam int    ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              clk,
+    input  logic              ce_in,
+    input  logic              we_in,
+    input  logic [ADDR_W-1:0] addr_in,
+    input  logic [ WIDTH-1:0] wd_in,
+    output logic [ WIDTH-1:0] rd_out
+);
+
+  logic [WIDTH-1:0] memory[DEPTH];
+  logic read_held;
+  bit hold_on_idle;
+  longint unsigned reads;
+  longint unsigned writes;
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
+      word = (word << 32) | WIDTH'($urandom());
+    end
+    return word;
+  endfunction
+
+  initial begin
+    hold_on_idle = $test$plusargs("ram_tile_hold");
+    read_held = 1'b0;
+    reads = 0;
+    writes = 0;
+  end
+
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      memory[addr_in] <= wd_in;
+      rd_out <= random_word();
+      read_held <= 1'b0;
+      writes <= writes + 1;
+    end else if (ce_in) begin
+      rd_out <= memory[addr_in];
+      read_held <= 1'b1;
+      reads <= reads + 1;
+    end else if (read_held && !hold_on_idle) begin
+      rd_out <= random_word();
+      read_held <= 1'b0;
+    end
+  end
+
+  final $display("ram tile %s %m reads %0d writes %0d", NAME, reads, writes);
+
+endmodule

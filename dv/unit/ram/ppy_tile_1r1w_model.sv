@@ -1,0 +1,77 @@
+// Cycle model of an ASAP7 two-port fakeregfile tile
+//
+// Writes take the bit mask, and a read launches rdata_out at its rclk edge
+// as in the one-port model, with random bits after the first idle edge unless
+// +ram_tile_hold is given. The timing view gives no rule for a read and a
+// write of one address at one edge, so that read returns random bits and is
+// counted. The check compares the two ports at the rclk edge, which is
+// exact only while rclk and wclk are one net, as in the wrapper.
+module ppy_tile_1r1w_model #(
+    parameter  string NAME   = "tile",
+    parameter  int    DEPTH  = 64,
+    parameter  int    WIDTH  = 8,
+    localparam int    ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              rclk,
+    input  logic              wclk,
+    input  logic              ren_in,
+    input  logic [ADDR_W-1:0] raddr_in,
+    output logic [ WIDTH-1:0] rdata_out,
+    input  logic              wen_in,
+    input  logic [ADDR_W-1:0] waddr_in,
+    input  logic [ WIDTH-1:0] wdata_in,
+    input  logic [ WIDTH-1:0] wmask_in
+);
+
+  logic [WIDTH-1:0] memory[DEPTH];
+  logic read_held;
+  bit hold_on_idle;
+  longint unsigned reads;
+  longint unsigned writes;
+  longint unsigned collisions;
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
+      word = (word << 32) | WIDTH'($urandom());
+    end
+    return word;
+  endfunction
+
+  initial begin
+    hold_on_idle = $test$plusargs("ram_tile_hold");
+    read_held = 1'b0;
+    reads = 0;
+    writes = 0;
+    collisions = 0;
+  end
+
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      memory[waddr_in] <= (wdata_in & wmask_in) | (memory[waddr_in] & ~wmask_in);
+      writes <= writes + 1;
+    end
+  end
+
+  always @(posedge rclk) begin
+    if (ren_in && wen_in && raddr_in == waddr_in) begin
+      rdata_out <= random_word();
+      read_held <= 1'b1;
+      reads <= reads + 1;
+      collisions <= collisions + 1;
+    end else if (ren_in) begin
+      rdata_out <= memory[raddr_in];
+      read_held <= 1'b1;
+      reads <= reads + 1;
+    end else if (read_held && !hold_on_idle) begin
+      rdata_out <= random_word();
+      read_held <= 1'b0;
+    end
+  end
+
+  final
+    $display(
+        "ram tile %s %m reads %0d writes %0d collisions %0d", NAME, reads, writes, collisions
+    );
+
+endmodule
