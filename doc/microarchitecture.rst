@@ -827,8 +827,8 @@ pending, condition and restart flags, the 4-bit shadow version, the bank
 select, the TRK init and latch flags with their blocks, and the secondary
 code settings (slot, length, wipe, polarity) for the active and the shadow
 side. Flop copies of the fields that commands check (samples per chip,
-whether the modulation is BOC, len, tcoh and the spacings) let the executor
-check a command without a RAM read.
+whether the modulation is BOC and whether it is TMBOC, len, tcoh and the
+spacings) let the executor check a command without a RAM read.
 
 The wide settings live in three ``ppy_ram_1r1w``:
 
@@ -885,7 +885,8 @@ of one block. A TRK that goes back to ``EX_CHECK`` for a new start block
 keeps the results, because its fields have not changed. The checks of each
 command are made in the order of the specification, as one priority chain
 per opcode. The BOC spacing limit (3 × d1 below the samples per chip) needs
-only 3 × d1, which is d1 shifted plus d1.
+only 3 × d1, which is d1 shifted plus d1. The tighter TMBOC limit (12 × d1
+below the samples per chip) is that sum shifted by two more bits.
 
 TRK arithmetic runs in ``ppy_chan_mgr_trk``, all serial: a shift-add
 multiplier forms Doppler × ratio and then rate × Δ with one 34-bit add a

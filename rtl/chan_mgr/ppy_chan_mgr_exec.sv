@@ -128,6 +128,7 @@ module ppy_chan_mgr_exec
   logic                                code_bad;
   logic                                spacing_bad;
   logic           [     SPACING_W+1:0] early_spacing_x3;
+  logic           [     SPACING_W+3:0] early_spacing_x12;
   logic                                trk_spacing_bad;
   logic                                recfg_spacing_bad;
   loop_cfg_t                           cmd_loop;
@@ -200,13 +201,18 @@ module ppy_chan_mgr_exec
   assign spacing_bad = cmd_early_spacing > cmd_very_early_spacing;
 
   // A BOC lobe ends at a third of a chip, so 3 x d1 must stay below the
-  // samples per chip of a BOC(1,1) or TMBOC descriptor.
+  // samples per chip of a BOC(1,1) or TMBOC descriptor. TMBOC also keeps both
+  // taps on the BOC(6,1) main lobe, a twelfth of a chip, so 12 x d1 must too.
   assign early_spacing_x3 = {cmd_early_spacing, 1'b0} + (SPACING_W + 2)'(cmd_early_spacing);
+  assign early_spacing_x12 = {early_spacing_x3, 2'b00};
   assign trk_spacing_bad = spacing_bad
       || ((cmd_q.desc.modulation inside {MOD_BOC11, MOD_TMBOC})
-          && (early_spacing_x3 >= (SPACING_W + 2)'(cmd_q.desc.samples_per_chip)));
+          && (early_spacing_x3 >= (SPACING_W + 2)'(cmd_q.desc.samples_per_chip)))
+      || ((cmd_q.desc.modulation == MOD_TMBOC)
+          && (early_spacing_x12 >= (SPACING_W + 4)'(cmd_q.desc.samples_per_chip)));
   assign recfg_spacing_bad = spacing_bad
-      || (cmd_view.boc && (early_spacing_x3 >= (SPACING_W + 2)'(cmd_view.samples_per_chip)));
+      || (cmd_view.boc && (early_spacing_x3 >= (SPACING_W + 2)'(cmd_view.samples_per_chip)))
+      || (cmd_view.tmboc && (early_spacing_x12 >= (SPACING_W + 4)'(cmd_view.samples_per_chip)));
 
   assign cmd_sec_end = SEC_SPACE_W'({cmd_sec_slot, 7'b0}) + SEC_SPACE_W'(cmd_sec_len);
   assign sec_code_bad = (cmd_sec_len < SEC_LEN_W'(MIN_SEC_LEN))

@@ -77,6 +77,7 @@ package ppy_chan_mgr_pkg;
     logic                sec_wipe;
     logic [SPC_IN_W-1:0] samples_per_chip;
     logic                boc;
+    logic                tmboc;
     logic                shadow_pending;
     generation_t         generation;
     task_t               task_id;

@@ -86,6 +86,7 @@ module ppy_chan_mgr_store
   // Copies of the settings fields that commands check
   logic           [        SPC_IN_W-1:0] spc_q                 [NUM_CHANNELS];
   logic           [    NUM_CHANNELS-1:0] boc_q;
+  logic           [    NUM_CHANNELS-1:0] tmboc_q;
   logic           [          CHIP_W-1:0] code_len_q            [NUM_CHANNELS];
   logic           [          TCOH_W-1:0] tcoh_q                [NUM_CHANNELS];
   logic           [       SPACING_W-1:0] early_spacing_q       [NUM_CHANNELS];
@@ -173,6 +174,7 @@ module ppy_chan_mgr_store
           sec_wipe: sec_active_q[cmd_index].wipe,
           samples_per_chip: spc_q[cmd_index],
           boc: boc_q[cmd_index],
+          tmboc: tmboc_q[cmd_index],
           shadow_pending: shadow_pending_q[cmd_index],
           generation: generation_q[cmd_index],
           task_id: task_q[cmd_index]
@@ -291,8 +293,8 @@ module ppy_chan_mgr_store
   assign bank_hits_next[0] = bank_write_en && (bank_write_addr == BANK_ADDR_W'({next_index, 1'b0}));
   assign bank_hits_next[1] = bank_write_en && (bank_write_addr == BANK_ADDR_W'({next_index, 1'b1}));
 
-  // Prefetch reads. A read in the clock of a write to the same word would
-  // return the old word, so the read waits for a clock without one.
+  // Prefetch reads. A read in the clock of a write to the same word returns
+  // no defined word, so the read waits for a clock without one.
   assign task_read_en = (fetch_step == FETCH_FIRST)
       && !(task_hits_next || nco_hits_next || bank_hits_next[0]);
   assign nco_read_en = task_read_en;
@@ -516,6 +518,7 @@ module ppy_chan_mgr_store
       if (land_enable && stage.channel == CHAN_W'(c)) begin
         spc_q[c] <= stage.samples_per_chip;
         boc_q[c] <= stage.settings.code.modulation inside {MOD_BOC11, MOD_TMBOC};
+        tmboc_q[c] <= stage.settings.code.modulation == MOD_TMBOC;
         code_len_q[c] <= stage.settings.code.code_len;
         tcoh_q[c] <= stage.settings.loop.tcoh_periods;
         early_spacing_q[c] <= stage.settings.early_spacing;
