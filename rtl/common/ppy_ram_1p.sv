@@ -1,9 +1,10 @@
 // One-port RAM, behavioural in simulation, ASAP7 fakeram tiles in synthesis
 //
 // Read data appears one clock after en and is only meaningful in that clock.
-// A write cycle returns the old word at its address. In synthesis a RAM of
-// more than 4,096 bits is built from the one-port macro that needs the
-// fewest bits plus a per-macro periphery charge, tiled in depth and width.
+// The read data of a write cycle is undefined, because the tiles define
+// none. In synthesis a RAM of more than 4,096 bits is built from the one-port
+// macro that needs the fewest bits plus a per-macro periphery charge, tiled
+// in depth and width.
 module ppy_ram_1p #(
     parameter  int DEPTH  = 128,
     parameter  int WIDTH  = 64,

@@ -1,7 +1,8 @@
 // Two-port RAM with one read and one write port on one clock
 //
 // Read data appears one clock after read_en and is only meaningful in that
-// clock. A read and a write of one address in one clock return the old word.
+// clock. A read and a write of one address in one clock leave the read data
+// undefined, because the tiles define no result for them.
 // In synthesis a RAM of more than 4,096 bits is tiled from the ASAP7
 // fakeregfile macros, picked the same way as in ppy_ram_1p. SMALL_MACROS
 // puts a smaller RAM in macros too, for one whose flops and read

@@ -26,16 +26,24 @@ module ppy_tile_1p_model #(
   longint unsigned reads;
   longint unsigned writes;
 
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
-      word = (word << 32) | WIDTH'($urandom());
+  // The random bits come from the model's own generator, so the tiles never
+  // disturb the testbench's random sequence.
+  logic [63:0] noise;
+
+  function automatic logic [WIDTH-1:0] noise_word(logic [63:0] state);
+    logic [WIDTH-1:0] word = '0;
+    for (int bit_index = 0; bit_index < WIDTH; bit_index += 64) begin
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      word = (word << 64) | WIDTH'(state);
     end
     return word;
   endfunction
 
   initial begin
     hold_on_idle = $test$plusargs("ram_tile_hold");
+    noise = 64'h2545_f491_4f6c_dd1d;
     read_held = 1'b0;
     reads = 0;
     writes = 0;
@@ -44,7 +52,8 @@ module ppy_tile_1p_model #(
   always @(posedge clk) begin
     if (ce_in && we_in) begin
       memory[addr_in] <= wd_in;
-      rd_out <= random_word();
+      rd_out <= noise_word(noise);
+      noise <= noise + 64'h9e37_79b9_7f4a_7c15;
       read_held <= 1'b0;
       writes <= writes + 1;
     end else if (ce_in) begin
@@ -52,7 +61,8 @@ module ppy_tile_1p_model #(
       read_held <= 1'b1;
       reads <= reads + 1;
     end else if (read_held && !hold_on_idle) begin
-      rd_out <= random_word();
+      rd_out <= noise_word(noise);
+      noise <= noise + 64'h9e37_79b9_7f4a_7c15;
       read_held <= 1'b0;
     end
   end

@@ -30,16 +30,24 @@ module ppy_tile_1r1w_model #(
   longint unsigned writes;
   longint unsigned collisions;
 
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
-      word = (word << 32) | WIDTH'($urandom());
+  // The random bits come from the model's own generator, so the tiles never
+  // disturb the testbench's random sequence.
+  logic [63:0] noise;
+
+  function automatic logic [WIDTH-1:0] noise_word(logic [63:0] state);
+    logic [WIDTH-1:0] word = '0;
+    for (int bit_index = 0; bit_index < WIDTH; bit_index += 64) begin
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      word = (word << 64) | WIDTH'(state);
     end
     return word;
   endfunction
 
   initial begin
     hold_on_idle = $test$plusargs("ram_tile_hold");
+    noise = 64'h2545_f491_4f6c_dd1d;
     read_held = 1'b0;
     reads = 0;
     writes = 0;
@@ -55,7 +63,8 @@ module ppy_tile_1r1w_model #(
 
   always @(posedge rclk) begin
     if (ren_in && wen_in && raddr_in == waddr_in) begin
-      rdata_out <= random_word();
+      rdata_out <= noise_word(noise);
+      noise <= noise + 64'h9e37_79b9_7f4a_7c15;
       read_held <= 1'b1;
       reads <= reads + 1;
       collisions <= collisions + 1;
@@ -64,7 +73,8 @@ module ppy_tile_1r1w_model #(
       read_held <= 1'b1;
       reads <= reads + 1;
     end else if (read_held && !hold_on_idle) begin
-      rdata_out <= random_word();
+      rdata_out <= noise_word(noise);
+      noise <= noise + 64'h9e37_79b9_7f4a_7c15;
       read_held <= 1'b0;
     end
   end
