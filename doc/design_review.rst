@@ -327,16 +327,28 @@ arithmetic.
        ``SYNTHESIS`` undefined, so the RAMs are the wrapper's flop models.
      - ``make formal`` (``loops_dump`` order, payload and reach).
    * - R5-2
-     - Every simulation and proof uses the flop model of ``ppy_ram_1r1w``,
-       while the synthesized design puts the loop state, the dump FIFO, the
-       host command queue, the search ACQ queue, acknowledgment FIFO and
-       handoff store, and the power banks in macros. The rules that read
-       data holds only in the clock after ``read_en`` and that a read and a
-       write of one address return the old word are not exercised against
-       the tiles.
+     - Every simulation and proof uses the flop models of ``ppy_ram_1p``
+       and ``ppy_ram_1r1w``, while the synthesized design puts the loop
+       state, the dump FIFO, the host command queue, the search ACQ queue,
+       acknowledgment FIFO, handoff store and power banks, the code memory
+       and the snapshot in macros. The tiles' read timing, the tiling in
+       depth and width, and reads that meet a write are not exercised.
      - low
-     - None yet. Every consumer was read and uses the read data only in
-       that clock. A behavioural model of the tiles with both rules, used
-       in the proofs and one simulation build, would close it. It is a
-       known issue.
-     - None.
+     - Cycle models of the eighteen ASAP7 tiles, written from the
+       platform's LEF and Liberty views, replace the macros when
+       ``PPY_RAM_TILES`` selects the tile branch in simulation. The views
+       define no read data for a one-port write cycle, over idle clocks or
+       for a read and a write of one address at one edge, so the models
+       return random bits there. Both wrappers now leave those reads
+       undefined instead of promising the old word. The models keep the
+       tiles' one-clock read timing but not their delays, which the timing
+       runs check. The proofs still read the flop models.
+     - ``make test-ram-wrappers`` compares every read of six wrappers split
+       in depth and width with a reference array. ``make test-ram-tiles``
+       runs it and the ingress, code memory, loops, correlator, channel
+       manager, secondary sync, host and search unit tests on the tiles.
+       All pass except the channel manager, whose unit test still expects
+       the older TMBOC spacing limit. With that one check set to the
+       specification's limit, its six runs pass on the tiles. The run takes
+       about 18 CPU-minutes, so only ``make test-ram-wrappers`` is in
+       ``make test``.

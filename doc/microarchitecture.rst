@@ -2205,6 +2205,29 @@ take more macros than at the product size, because 8-word RAMs of that
 width fit the 32-word macro poorly. The search result tags, the sync job
 table and the channel manager control state are flops at both sizes.
 
+The tile branch of both wrappers also runs in simulation. Defining
+``PPY_RAM_TILES`` selects it outside synthesis, and ``dv/unit/ram`` holds
+cycle models of the eighteen tiles, written from the pin lists and timing
+arcs of the platform's LEF and Liberty views. A tile launches its read data
+at the clock edge that samples a read and keeps it for one clock. The views
+give no read data for a one-port write cycle, no hold over idle clocks and
+no result for a read and a write of one address at one edge, so the models
+return random bits in all three cases. That is why both wrappers leave the
+read data of those cycles undefined, and every client must use read data
+only in the clock after its read. The models do not carry the tiles' delays
+(0.218 ns from clock to output, 0.050 ns setup and hold), because the unit
+testbenches run a clock of a few picoseconds, and those arcs are checked by
+the timing runs.
+
+``make test-ram-wrappers`` drives random reads and writes through six
+wrappers whose shapes split in depth and in width and pad the last column
+(for example 300 × 70 on 3 × 2 ``fakeram7_128x64``), and compares every read
+with a reference array. ``make test-ram-tiles`` runs it and then the
+ingress, code memory, loops, correlator, channel manager, secondary sync,
+host and search unit tests with the tile branch in place of the flop arrays.
+Each of those runs must pass and must have read and written at least one
+tile.
+
 Timing approach
 ---------------
 

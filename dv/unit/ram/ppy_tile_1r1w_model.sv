@@ -35,14 +35,14 @@ module ppy_tile_1r1w_model #(
   logic [63:0] noise;
 
   function automatic logic [WIDTH-1:0] noise_word(logic [63:0] state);
-    logic [WIDTH-1:0] word = '0;
+    logic [WIDTH+63:0] word = '0;
     for (int bit_index = 0; bit_index < WIDTH; bit_index += 64) begin
       state ^= state << 13;
       state ^= state >> 7;
       state ^= state << 17;
-      word = (word << 64) | WIDTH'(state);
+      word = {word[WIDTH-1:0], state};
     end
-    return word;
+    return word[WIDTH-1:0];
   endfunction
 
   initial begin

@@ -5,9 +5,11 @@ RAM_TILE_MODELS := dv/unit/ram/ppy_tile_1p_model.sv dv/unit/ram/ppy_tile_1r1w_mo
 # RAM_TILES=1 builds every unit test on the tile branch of the wrappers
 ifeq ($(RAM_TILES),1)
 UNIT_VFLAGS += +define+PPY_RAM_TILES $(RAM_TILE_MODELS)
+$(BUILD)/unit/loops/Vtb_loops: $(RAM_TILE_MODELS)
 endif
 
-RAM_TILE_UNITS ?= test-loops-main test-host test-search test-code-mem test-chan-mgr
+RAM_TILE_UNITS ?= test-ingress test-code-mem test-loops-main test-correlator test-chan-mgr \
+	test-sec-sync test-host test-search
 RAM_TILE_BUILD := $(BUILD)/ram_tiles
 
 test-ram-wrappers-build:
@@ -25,15 +27,20 @@ test-ram-wrappers: test-ram-wrappers-build
 	[ -n "$$summary" ] && [ $$status -eq 0 ] && [ "$${summary#*, }" = "0 failed" ]
 
 # Each unit test must pass and must have driven at least one tile with reads
-# and writes, so a build that fell back to the flop arrays fails.
+# and writes, so a build that fell back to the flop arrays fails. The units
+# write their runs' output to their own logs, so every log written during the
+# run is searched. The count starts at one for the wrapper test, which has
+# passed by then.
 test-ram-tiles: test-ram-wrappers
 	@mkdir -p $(RAM_TILE_BUILD)
 	@passed=1; failed=0; \
 	for target in $(RAM_TILE_UNITS); do \
-	  log=$(RAM_TILE_BUILD)/$$target.log; status=0; \
+	  log=$(RAM_TILE_BUILD)/$$target.log; stamp=$(RAM_TILE_BUILD)/$$target.start; status=0; \
+	  touch $$stamp; \
 	  $(MAKE) --no-print-directory BUILD=$(RAM_TILE_BUILD) RAM_TILES=1 JOBS=$(JOBS) $$target \
 	    >$$log 2>&1 || status=$$?; \
-	  tiles=$$(grep -cE '^ram tile .* reads [1-9][0-9]* writes [1-9]' $$log || true); \
+	  tiles=$$(find $(RAM_TILE_BUILD) -name '*.log' -newer $$stamp -exec cat {} + \
+	    | grep -cE '^ram tile .* reads [1-9][0-9]* writes [1-9]' || true); \
 	  echo "$$target: exit $$status, $$tiles tiles with reads and writes"; \
 	  if [ $$status -ne 0 ]; then grep -E 'FAIL|Assertion|%Error|failed' $$log | head -n 20 || true; fi; \
 	  if [ $$status -eq 0 ] && [ $$tiles -gt 0 ]; then passed=$$((passed + 1)); \

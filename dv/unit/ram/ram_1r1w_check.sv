@@ -38,11 +38,11 @@ module ram_1r1w_check #(
   );
 
   function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
+    logic [WIDTH+31:0] word = '0;
     for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
-      word = (word << 32) | WIDTH'($urandom());
+      word = {word[WIDTH-1:0], $urandom()};
     end
-    return word;
+    return word[WIDTH-1:0];
   endfunction
 
   // Addresses at the tile edges come up often

@@ -83,9 +83,12 @@ module tb_ram_tiles;
       .errors       (errors[5])
   );
 
+  int passed;
+  int failed;
+
   initial begin
-    int passed = 0;
-    int failed = 0;
+    passed = 0;
+    failed = 0;
     repeat (4) @(posedge clk);
     run = 1'b1;
     repeat (CYCLES) @(posedge clk);
