@@ -1,11 +1,4 @@
 // Cycle model of an ASAP7 one-port fakeram tile
-//
-// We model only what the tile's timing view promises: rd_out is launched by
-// the clock edge that samples a read (ce_in high, we_in low) and holds the
-// word until the next edge. The view gives no read data for a write cycle and
-// no hold behaviour, so rd_out turns to random bits after a write edge and
-// after the first idle edge. +ram_tile_hold keeps rd_out over idle edges, to
-// tell a client that leans on the hold from one that reads too late.
 module ppy_tile_1p_model #(
     parameter  string NAME   = "tile",
     parameter  int    DEPTH  = 64,
@@ -49,6 +42,11 @@ module ppy_tile_1p_model #(
     writes = 0;
   end
 
+  // The timing view only promises rd_out from the edge that samples a read
+  // until the next edge. It gives no read data for a write cycle and no hold
+  // over idle edges, so rd_out turns to random bits then. +ram_tile_hold keeps
+  // it over idle edges, to tell a client that leans on the hold from one that
+  // reads too late.
   always @(posedge clk) begin
     if (ce_in && we_in) begin
       memory[addr_in] <= wd_in;

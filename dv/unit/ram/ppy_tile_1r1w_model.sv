@@ -1,11 +1,4 @@
 // Cycle model of an ASAP7 two-port fakeregfile tile
-//
-// Writes take the bit mask, and a read launches rdata_out at its rclk edge
-// as in the one-port model, with random bits after the first idle edge unless
-// +ram_tile_hold is given. The timing view gives no rule for a read and a
-// write of one address at one edge, so that read returns random bits and is
-// counted. The check compares the two ports at the rclk edge, which is
-// exact only while rclk and wclk are one net, as in the wrapper.
 module ppy_tile_1r1w_model #(
     parameter  string NAME   = "tile",
     parameter  int    DEPTH  = 64,
@@ -61,6 +54,10 @@ module ppy_tile_1r1w_model #(
     end
   end
 
+  // Read data as in the one-port model. The timing view gives no result for a
+  // read and a write of one address at one edge, so that read returns random
+  // bits and is counted. The ports are compared at the rclk edge, which is
+  // exact only while rclk and wclk are one net, as in the wrapper.
   always @(posedge rclk) begin
     if (ren_in && wen_in && raddr_in == waddr_in) begin
       rdata_out <= noise_word(noise);
