@@ -827,8 +827,8 @@ pending, condition and restart flags, the 4-bit shadow version, the bank
 select, the TRK init and latch flags with their blocks, and the secondary
 code settings (slot, length, wipe, polarity) for the active and the shadow
 side. Flop copies of the fields that commands check (samples per chip,
-whether the modulation is BOC, len, tcoh and the spacings) let the executor
-check a command without a RAM read.
+whether the modulation is BOC and whether it is TMBOC, len, tcoh and the
+spacings) let the executor check a command without a RAM read.
 
 The wide settings live in three ``ppy_ram_1r1w``:
 
@@ -885,7 +885,8 @@ of one block. A TRK that goes back to ``EX_CHECK`` for a new start block
 keeps the results, because its fields have not changed. The checks of each
 command are made in the order of the specification, as one priority chain
 per opcode. The BOC spacing limit (3 × d1 below the samples per chip) needs
-only 3 × d1, which is d1 shifted plus d1.
+only 3 × d1, which is d1 shifted plus d1. The tighter TMBOC limit (12 × d1
+below the samples per chip) is that sum shifted by two more bits.
 
 TRK arithmetic runs in ``ppy_chan_mgr_trk``, all serial: a shift-add
 multiplier forms Doppler × ratio and then rate × Δ with one 34-bit add a
@@ -2203,6 +2204,29 @@ that holds its sample. At the layout size the correlator context and the loops d
 take more macros than at the product size, because 8-word RAMs of that
 width fit the 32-word macro poorly. The search result tags, the sync job
 table and the channel manager control state are flops at both sizes.
+
+The tile branch of both wrappers also runs in simulation. Defining
+``PPY_RAM_TILES`` selects it outside synthesis, and ``dv/unit/ram`` holds
+cycle models of the eighteen tiles, written from the pin lists and timing
+arcs of the platform's LEF and Liberty views. A tile launches its read data
+at the clock edge that samples a read and keeps it for one clock. The views
+give no read data for a one-port write cycle, no hold over idle clocks and
+no result for a read and a write of one address at one edge, so the models
+return random bits in all three cases. That is why both wrappers leave the
+read data of those cycles undefined, and every client must use read data
+only in the clock after its read. The models do not carry the tiles' delays
+(0.218 ns from clock to output, 0.050 ns setup and hold), because the unit
+testbenches run a clock of a few picoseconds, and those arcs are checked by
+the timing runs.
+
+``make test-ram-wrappers`` drives random reads and writes through six
+wrappers whose shapes split in depth and in width and pad the last column
+(for example 300 × 70 on 3 × 2 ``fakeram7_128x64``), and compares every read
+with a reference array. ``make test-ram-tiles`` runs it and then the
+ingress, code memory, loops, correlator, channel manager, secondary sync,
+host and search unit tests with the tile branch in place of the flop arrays.
+Each of those runs must pass and must have read and written at least one
+tile.
 
 Timing approach
 ---------------

@@ -1,9 +1,10 @@
 // One-port RAM, behavioural in simulation, ASAP7 fakeram tiles in synthesis
 //
 // Read data appears one clock after en and is only meaningful in that clock.
-// A write cycle returns the old word at its address. In synthesis a RAM of
-// more than 4,096 bits is built from the one-port macro that needs the
-// fewest bits plus a per-macro periphery charge, tiled in depth and width.
+// The read data of a write cycle is undefined, because the tiles define
+// none. In synthesis a RAM of more than 4,096 bits is built from the one-port
+// macro that needs the fewest bits plus a per-macro periphery charge, tiled
+// in depth and width.
 module ppy_ram_1p #(
     parameter  int DEPTH  = 128,
     parameter  int WIDTH  = 64,
@@ -79,12 +80,16 @@ module ppy_ram_1p #(
     return best_kind;
   endfunction
 
+  // PPY_RAM_TILES selects the tile branch in simulation, against the
+  // testbench's tile models.
 `ifdef SYNTHESIS
-  localparam bit SYNTHESIS_BUILD = 1'b1;
+  localparam bit TILE_BUILD = 1'b1;
+`elsif PPY_RAM_TILES
+  localparam bit TILE_BUILD = 1'b1;
 `else
-  localparam bit SYNTHESIS_BUILD = 1'b0;
+  localparam bit TILE_BUILD = 1'b0;
 `endif
-  localparam bit USE_MACROS = SYNTHESIS_BUILD && (DEPTH * WIDTH > FLOP_LIMIT_BITS);
+  localparam bit USE_MACROS = TILE_BUILD && (DEPTH * WIDTH > FLOP_LIMIT_BITS);
 
   if (!USE_MACROS) begin : g_flops
     logic [WIDTH-1:0] memory[DEPTH];

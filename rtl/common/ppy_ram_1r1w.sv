@@ -1,7 +1,8 @@
 // Two-port RAM with one read and one write port on one clock
 //
 // Read data appears one clock after read_en and is only meaningful in that
-// clock. A read and a write of one address in one clock return the old word.
+// clock. A read and a write of one address in one clock leave the read data
+// undefined, because the tiles define no result for them.
 // In synthesis a RAM of more than 4,096 bits is tiled from the ASAP7
 // fakeregfile macros, picked the same way as in ppy_ram_1p. SMALL_MACROS
 // puts a smaller RAM in macros too, for one whose flops and read
@@ -57,12 +58,16 @@ module ppy_ram_1r1w #(
     return best_kind;
   endfunction
 
+  // PPY_RAM_TILES selects the tile branch in simulation, against the
+  // testbench's tile models.
 `ifdef SYNTHESIS
-  localparam bit SYNTHESIS_BUILD = 1'b1;
+  localparam bit TILE_BUILD = 1'b1;
+`elsif PPY_RAM_TILES
+  localparam bit TILE_BUILD = 1'b1;
 `else
-  localparam bit SYNTHESIS_BUILD = 1'b0;
+  localparam bit TILE_BUILD = 1'b0;
 `endif
-  localparam bit USE_MACROS = SYNTHESIS_BUILD && (SMALL_MACROS || DEPTH * WIDTH > FLOP_LIMIT_BITS);
+  localparam bit USE_MACROS = TILE_BUILD && (SMALL_MACROS || DEPTH * WIDTH > FLOP_LIMIT_BITS);
 
   if (!USE_MACROS) begin : g_flops
     logic [WIDTH-1:0] memory[DEPTH];
