@@ -354,7 +354,8 @@ module tb_chan_mgr
   // A BOC(1,1) or TMBOC descriptor needs 3 x d1 below its samples per chip
   function automatic bit boc_spacing_bad(input modulation_e modulation, input int spc,
                                          input int early_spacing);
-    return (modulation inside {MOD_BOC11, MOD_TMBOC}) && (3 * early_spacing >= spc);
+    return ((modulation inside {MOD_BOC11, MOD_TMBOC}) && (3 * early_spacing >= spc))
+        || ((modulation == MOD_TMBOC) && (12 * early_spacing >= spc));
   endfunction
 
   function automatic bit tcoh_bad(input int tcoh, input int len, input int spc);
