@@ -384,6 +384,16 @@ arrives afterwards. A TRK cancels in this way at its acknowledgment, not at
 its start block. When the restart swap has not happened yet, no job was
 sent and the cancel has no effect in the sync unit.
 
+A pending restart or wipe shadow is cancelled in the commit clock of the
+STOP or TRK, just as a pending RECFG is, so its swap happens only when the
+channel's slot read the shadow before that clock. For example, a TRK of
+channel 4 committed in clock 150 of block *b* cancels a restart that would
+have swapped at an epoch of block *b*, because the slot of channel 4 starts
+in clock 547. Its acknowledgment carries the generation before the restart
+plus one. A TRK committed in clock 563 or later of block *b* sees the
+restart swap, and its acknowledgment carries the generation before the
+restart plus two.
+
 SYNC checks, in this order: channel below ``NUM_CHANNELS``
 (``BAD_CHANNEL``), channel tracking and not syncing (``BAD_STATE``), active
 tcoh of one code period (``SYNC_TCOH``), secondary length 2 to 1,800 and

@@ -431,6 +431,12 @@ package ppy_model_pkg;
     endfunction
   endclass
 
+  typedef enum {
+    LOST_REJECTED,
+    LOST_ACCEPTED,
+    LOST_EITHER
+  } lost_outcome_e;
+
   // One pushed command and its acknowledgment
   class ppy_model_cmd;
     int unsigned id;
@@ -449,6 +455,11 @@ package ppy_model_pkg;
     longint unsigned ack_time;
     int unsigned ack_gen;
     longint unsigned start_block;
+
+    // An ACK dropped behind a full record FIFO: ack_time is then the latest time the command
+    // can have been committed, and lost_outcome what its possible statuses say of it
+    bit ack_lost;
+    lost_outcome_e lost_outcome;
 
     function bit accepted();
       return acked && (status == ACK_OK || status == ACK_OK_REPLACED);
@@ -1043,6 +1054,7 @@ package ppy_model_pkg;
     shadow_kind_e shadow_kind;
     bit shadow_at_sec;
     int unsigned shadow_version;
+    bit version_unknown;
     ppy_model_cmd shadow_cmd;
     longint unsigned shadow_first;
     longint unsigned shadow_must;
@@ -1106,6 +1118,7 @@ package ppy_model_pkg;
     int unsigned dumps_checked;
     int unsigned dumps_unchecked;
     int unsigned swaps_checked;
+    int unsigned swaps_lost;
     int unsigned latches_checked;
     int unsigned updates_checked;
     int unsigned updates_unchecked;
@@ -1134,6 +1147,7 @@ package ppy_model_pkg;
       cmd_next = 0;
       task_cmd = null;
       shadow_version = 0;
+      version_unknown = 1'b0;
       shadow_cmd = null;
       shadow_kind = SHADOW_RECFG;
       sync_state = SYNC_NONE;
@@ -1267,7 +1281,7 @@ package ppy_model_pkg;
       int unsigned frac_ref;
       bit [63:0] position_bits;
 
-      if (cmd.ack_gen != ((st.generation + 1) & GEN_MASK))
+      if (mode != LOST && cmd.ack_gen != ((st.generation + 1) & GEN_MASK))
         store.fail($sformatf(
                    "ACK of TRK id %0d ch %0d: generation %0d, %0d expected",
                    cmd.id,
@@ -1361,7 +1375,7 @@ delta %0d is not below 2^31", cmd.id, index, cmd.start_block, cmd.args[4], delta
     endfunction
 
     function void stop_task(ppy_model_cmd cmd);
-      if (cmd.ack_gen != ((st.generation + 1) & GEN_MASK))
+      if (mode != LOST && cmd.ack_gen != ((st.generation + 1) & GEN_MASK))
         store.fail($sformatf(
                    "ACK of STOP id %0d ch %0d: generation %0d, %0d expected",
                    cmd.id,
@@ -1391,6 +1405,13 @@ delta %0d is not below 2^31", cmd.id, index, cmd.start_block, cmd.args[4], delta
         ppy_model_cmd cmd = cmds[cmd_next];
         bit reached = b >= first_block(cmd.push_time);
 
+        if (!cmd.acked && cmd.ack_lost) begin
+          if (mode != IDLE && !reached) return 1;
+          take_lost(cmd);
+          cmd_next++;
+          continue;
+        end
+
         if (!cmd.acked) begin
           // a missing acknowledgment is reported by the command checker
           if (final_mode) begin
@@ -1399,6 +1420,13 @@ delta %0d is not below 2^31", cmd.id, index, cmd.start_block, cmd.args[4], delta
           end
           if (mode == IDLE || reached) return 0;
           return 1;
+        end
+
+        // A channel whose state is unknown waits for the next TRK or STOP
+        if (mode == LOST && !(cmd.accepted() && cmd.opcode inside {OP_TRK, OP_STOP})) begin
+          if (cmd.opcode == OP_RECFG && cmd.accepted()) shadow_version = (shadow_version + 1) & 4'hF;
+          cmd_next++;
+          continue;
         end
 
         if (!cmd.accepted()) begin
@@ -1424,16 +1452,21 @@ in force", cmd.id, index, cmd.ack_gen, st.generation));
 
         case (cmd.opcode)
           OP_TRK: begin
-            // TRK ends a sync at its acknowledgment, so a wipe of the old task no longer applies
-            if (mode != IDLE && cmd.start_block > b && sync_state != SYNC_NONE && b >= must_block(
-                    cmd.ack_time
-                )) begin
-              cancel_sync(cmd);
-              if (shadow_kind != SHADOW_RECFG) st.shadow_pending = 1'b0;
-            end
+            // TRK cancels a pending shadow and ends a sync in its commit clock, long before its
+            // start block. A job still accumulating around that clock may or may not give a
+            // result, which cancel_sync allows for.
             if (mode != IDLE && cmd.start_block > b) begin
-              if (st.shadow_pending && shadow_kind == SHADOW_RECFG && trk_cancels_shadow(b, cmd))
+              if (st.shadow_pending && trk_cancels_shadow(b, cmd)) begin
+                store.note($sformatf("ch %0d: TRK id %0d acknowledged at %0d cancels the %s \
+shadow before block %0d", index, cmd.id, cmd.ack_time, shadow_kind.name(), b));
                 st.shadow_pending = 1'b0;
+                if (sync_state != SYNC_ACCUMULATE) cancel_sync(cmd);
+              end
+              if (sync_state != SYNC_NONE && (swap_surely_unseen(b, cmd.ack_time) ||
+                                              b >= must_block(cmd.ack_time))) begin
+                cancel_sync(cmd);
+                if (shadow_kind != SHADOW_RECFG) st.shadow_pending = 1'b0;
+              end
               take_latches_behind(b, cmd.start_block);
               return 1;
             end
@@ -1504,21 +1537,7 @@ was acknowledged %s, SYNC_TCOH expected", cmd.id, index, status_text(cmd.status)
                          cmd.ack_gen,
                          st.generation
                          ));
-            shadow = st.active;
-            shadow.d1 = cmd.args[1][20:16];
-            shadow.d2 = cmd.args[1][28:24];
-            shadow.tcoh = cmd.args[5][7:0];
-            shadow.pll_bw = cmd.args[5][15:8];
-            shadow.fll_bw = cmd.args[5][23:16];
-            shadow.dll_bw = cmd.args[5][31:24];
-            shadow.tcoh_samples = cmd.args[5][7:0] * code_len * samples_per_chip;
-            shadow_at_sec = cmd.args[0][8];
-            shadow_version = (shadow_version + 1) & 4'hF;
-            shadow_cmd = cmd;
-            shadow_kind = SHADOW_RECFG;
-            shadow_first = first_block(cmd.push_time);
-            shadow_must = must_block(cmd.ack_time);
-            st.shadow_pending = 1'b1;
+            write_recfg_shadow(cmd);
             cmd_next++;
           end
 
@@ -1567,6 +1586,48 @@ pending, BUSY expected", cmd.id, index));
         endcase
       end
       return 1;
+    endfunction
+
+    function void write_recfg_shadow(ppy_model_cmd cmd);
+      shadow = st.active;
+      shadow.d1 = cmd.args[1][20:16];
+      shadow.d2 = cmd.args[1][28:24];
+      shadow.tcoh = cmd.args[5][7:0];
+      shadow.pll_bw = cmd.args[5][15:8];
+      shadow.fll_bw = cmd.args[5][23:16];
+      shadow.dll_bw = cmd.args[5][31:24];
+      shadow.tcoh_samples = cmd.args[5][7:0] * code_len * samples_per_chip;
+      shadow_at_sec = cmd.args[0][8];
+      shadow_version = (shadow_version + 1) & 4'hF;
+      shadow_cmd = cmd;
+      shadow_kind = SHADOW_RECFG;
+      shadow_first = first_block(cmd.push_time);
+      shadow_must = must_block(cmd.ack_time);
+      st.shadow_pending = 1'b1;
+    endfunction
+
+    // A command whose ACK was dropped. A RECFG that must have been accepted by a tracking
+    // channel with no shadow pending writes the shadow as usual, and the swap is then found
+    // from the channel's later records. A rejection changes nothing. Any other case leaves the
+    // channel unknown until the next TRK or STOP, and the shadow version until the next SWAP.
+    function void take_lost(ppy_model_cmd cmd);
+      if (cmd.opcode == OP_RECFG && cmd.lost_outcome != LOST_REJECTED) version_unknown = 1'b1;
+      if (cmd.lost_outcome == LOST_REJECTED && cmd.opcode != OP_LATCH) return;
+      if (mode == IDLE && cmd.opcode != OP_TRK) return;
+      if (mode == RUN && cmd.opcode == OP_RECFG && cmd.lost_outcome == LOST_ACCEPTED &&
+          !st.shadow_pending && sync_state == SYNC_NONE) begin
+        version_unknown = 1'b0;
+        write_recfg_shadow(cmd);
+        store.note($sformatf("ch %0d: RECFG id %0d with its ACK dropped, shadow version %0d \
+applies by block %0d", index, cmd.id, shadow_version, shadow_must));
+        return;
+      end
+      if (mode == LOST) return;
+      store.note($sformatf("ch %0d: ACK of command id %0d opcode 0x%02x dropped, channel \
+unchecked until the next TRK or STOP", index, cmd.id, cmd.opcode));
+      if (mode == RUN) latches.delete();
+      mode = LOST;
+      tasks_lost++;
     endfunction
 
     // Whether the check of cmd may have come after a swap that the model makes in block b, so
@@ -1641,14 +1702,14 @@ pending, BUSY expected", cmd.id, index));
       return final_mode ? 0 : -1;
     endfunction
 
-    // TRK cancels a pending RECFG when the manager takes it, which can come before the swap
-    // that block b would make. Between the two exact bounds a SWAP record inside block b shows
-    // that the swap won.
+    // A TRK committed before the channel's slot of block b reads the shadow cancels the swap
+    // that block would make, and one committed after the swap report sees it. Between the two
+    // exact bounds the TRK's own generation tells, because a swap it saw raised the generation
+    // once more.
     function bit trk_cancels_shadow(longint unsigned b, ppy_model_cmd cmd);
       if (swap_surely_unseen(b, cmd.ack_time)) return 1'b1;
       if (swap_surely_seen(b, cmd.ack_time)) return 1'b0;
-      foreach (swap_queue[n]) if (field(swap_queue[n], 64, 48) / BLOCK == b) return 1'b0;
-      return 1'b1;
+      return cmd.ack_gen == ((st.generation + 1) & GEN_MASK);
     endfunction
 
     // A re-tasked channel is latched with its old task, so a LATCH queued behind a TRK that has
@@ -2254,6 +2315,10 @@ pending, BUSY expected", cmd.id, index));
       };
       int lows[$] = '{0, 8, 16, 64, 128, 132};
       int widths[$] = '{8, 8, 16, 48, 4, 1};
+      if (version_unknown) begin
+        shadow_version  = field(seen, 128, 4);
+        version_unknown = 1'b0;
+      end
       expected = put_field(expected, 128, 4, shadow_version);
       expected = put_field(expected, 132, 1, at_sec);
       swaps_checked++;
@@ -2273,6 +2338,7 @@ pending, BUSY expected", cmd.id, index));
       int unsigned swap_gen = 0;
       int swap_at = -1;
       bit swap_consumed = 1'b0;
+      bit swap_lost = 1'b0;
       bit [511:0] expected_dumps[$];
       due_update_t next_due[$];
       ppy_model_cmd latch_cmd = null;
@@ -2369,9 +2435,7 @@ pending, BUSY expected", cmd.id, index));
             if (dropped < 0) return 1'b0;
             if (dropped > 0) begin
               swap_at = first_qualifying;
-              if (store.required(b))
-                store.lose($sformatf("SWAP ch %0d gen %0d t %0d", index,
-                                     (s.generation + 1) & GEN_MASK, epoch_time));
+              swap_lost = store.required(b);
             end else if (b >= shadow_must && store.required(b))
               store.fail($sformatf(
                          "ch %0d: no SWAP for the %s shadow at epoch %0d",
@@ -2388,8 +2452,7 @@ pending, BUSY expected", cmd.id, index));
                          swap_record_dropped(b, epoch_time, s.generation, 1'b1) > 0) begin
               // a later SWAP two generations on shows that this one was dropped
               swap_at = first_qualifying;
-              store.lose($sformatf("SWAP ch %0d gen %0d t %0d", index,
-                                   (s.generation + 1) & GEN_MASK, epoch_time));
+              swap_lost = 1'b1;
             end else if (t < block_start + first_qualifying) begin
               store.fail(
                   $sformatf(
@@ -2601,6 +2664,10 @@ pending, BUSY expected", cmd.id, index));
       // commit
       for (int n = 0; n < taken; n++) void'(dump_queue.pop_front());
       if (swap_consumed) void'(swap_queue.pop_front());
+      if (swap_lost) begin
+        store.lose($sformatf("SWAP ch %0d gen %0d t %0d", index, swap_gen, swap_time));
+        swaps_lost++;
+      end
       if (latch_cmd != null) begin
         void'(latch_queue.pop_front());
         latch_records++;
@@ -2741,6 +2808,7 @@ pending, BUSY expected", cmd.id, index));
     int unsigned records_checked;
     int unsigned records_by_type[256];
     int unsigned overflow_records;
+    int unsigned lost_acks;
     int unsigned core_resets;
     int unsigned fe_resets;
 
@@ -3119,6 +3187,65 @@ pending, BUSY expected", cmd.id, index));
           longint'(arg5[31:24]) * tcoh_samples > MAX_BW_PRODUCT;
     endfunction
 
+    // An ACK dropped behind a full FIFO, found missing when a later ACK of its channel or the
+    // end of the run came. The command was committed before that time. Its effect follows
+    // from the statuses its checks allow, and the command-order view takes it as accepted
+    // whenever it may have been.
+    function void declare_lost(ppy_model_cmd cmd, longint unsigned bound);
+      int unsigned allowed[$];
+      bit accept = 1'b0;
+      bit reject = 1'b0;
+      cmd.ack_lost = 1'b1;
+      cmd.ack_time = bound;
+      allowed_statuses(cmd, allowed);
+      foreach (allowed[n])
+      if (allowed[n] inside {ACK_OK, ACK_OK_REPLACED}) accept = 1'b1;
+      else reject = 1'b1;
+      cmd.lost_outcome = accept && reject ? LOST_EITHER : (accept ? LOST_ACCEPTED : LOST_REJECTED);
+      store.lose($sformatf("ACK of command ID %0d opcode 0x%02x", cmd.id, cmd.opcode));
+      lost_acks++;
+      store.note($sformatf("ACK of command ID %0d opcode 0x%02x dropped before %0d, %s", cmd.id,
+                           cmd.opcode, bound, cmd.lost_outcome.name()));
+      if (!accept || !(cmd.opcode inside {OP_TRK, OP_RECFG, OP_STOP, OP_SYNC}) ||
+          cmd.channel() >= num_channels)
+        return;
+      update_command_view(cmd);
+    endfunction
+
+    function void update_command_view(ppy_model_cmd cmd);
+      int unsigned ch = cmd.channel();
+      case (cmd.opcode)
+        OP_TRK: begin
+          cmd_running[ch] = 1'b1;
+          cmd_len[ch] = cmd.args[1][13:0];
+          cmd_spc[ch] = cmd.desc_cfg[5:0];
+          cmd_mod[ch] = cmd.desc_cfg[9:8];
+          cmd_recfg_since_trk[ch] = 1'b0;
+          cmd_sync[ch] = null;
+          cmd_long_sync[ch] = null;
+          cmd_tcoh[ch] = cmd.args[5][7:0];
+          cmd_tcoh_before[ch] = cmd.args[5][7:0];
+        end
+        OP_STOP: begin
+          cmd_running[ch] = 1'b0;
+          cmd_sync[ch] = null;
+          cmd_long_sync[ch] = null;
+        end
+        OP_RECFG: begin
+          cmd_recfg_since_trk[ch] = 1'b1;
+          cmd_tcoh_before[ch] = cmd_tcoh[ch];
+          cmd_tcoh[ch] = cmd.args[5][7:0];
+        end
+        OP_SYNC: begin
+          cmd_sync[ch] = cmd;
+          if (cmd.args[1][26:16] > 128) cmd_long_sync[ch] = cmd;
+          cmd_tcoh_before[ch] = cmd_tcoh[ch];
+          cmd_tcoh[ch] = cmd.args[5][7:0];
+        end
+        default: ;
+      endcase
+    endfunction
+
     function void check_ack(bit [511:0] rec);
       int unsigned id = field(rec, 128, 16);
       int unsigned opcode = field(rec, 144, 8);
@@ -3190,10 +3317,19 @@ pending, BUSY expected", cmd.id, index));
 
       // status by the ordered checks
       if (is_channel_cmd && cmd.channel() < num_channels) begin
-        ppy_model_cmd last = cmd_last[cmd.channel()];
-        if (last != null && !last.acked)
-            store.fail($sformatf("%s: ACK of command ID %0d came before that of ID %0d to the \
-same channel", record_name(rec), id, last.id));
+        // The manager acknowledges the commands of a channel in order, so after a drop an
+        // earlier ACK of the channel that is still missing was dropped. The dispatcher's own
+        // rejections can overtake the manager's, so they tell nothing.
+        if (!(status inside {ACK_BAD_OPCODE, ACK_BAD_CHANNEL, ACK_BAD_DESCRIPTOR}))
+          foreach (channels[cmd.channel()].cmds[n]) begin
+            ppy_model_cmd earlier = channels[cmd.channel()].cmds[n];
+            if (earlier == cmd) break;
+            if (earlier.acked || earlier.ack_lost || earlier.opcode == OP_LATCH) continue;
+            if (store.dropped_allowance > 0 || skipped_sequence > 0) declare_lost(earlier, t);
+            else
+              store.fail($sformatf("%s: ACK of command ID %0d came before that of ID %0d to the \
+same channel", record_name(rec), id, earlier.id));
+          end
         cmd_last[cmd.channel()] = cmd;
       end
       allowed_statuses(cmd, allowed);
@@ -3233,39 +3369,8 @@ same channel", record_name(rec), id, last.id));
                    ));
 
       // command-order view of the channel
-      if (is_channel_cmd && cmd.channel() < num_channels && cmd.accepted()) begin
-        int unsigned ch = cmd.channel();
-        case (cmd.opcode)
-          OP_TRK: begin
-            cmd_running[ch] = 1'b1;
-            cmd_len[ch] = cmd.args[1][13:0];
-            cmd_spc[ch] = cmd.desc_cfg[5:0];
-            cmd_mod[ch] = cmd.desc_cfg[9:8];
-            cmd_recfg_since_trk[ch] = 1'b0;
-            cmd_sync[ch] = null;
-            cmd_long_sync[ch] = null;
-            cmd_tcoh[ch] = cmd.args[5][7:0];
-            cmd_tcoh_before[ch] = cmd.args[5][7:0];
-          end
-          OP_STOP: begin
-            cmd_running[ch] = 1'b0;
-            cmd_sync[ch] = null;
-            cmd_long_sync[ch] = null;
-          end
-          OP_RECFG: begin
-            cmd_recfg_since_trk[ch] = 1'b1;
-            cmd_tcoh_before[ch] = cmd_tcoh[ch];
-            cmd_tcoh[ch] = cmd.args[5][7:0];
-          end
-          OP_SYNC: begin
-            cmd_sync[ch] = cmd;
-            if (cmd.args[1][26:16] > 128) cmd_long_sync[ch] = cmd;
-            cmd_tcoh_before[ch] = cmd_tcoh[ch];
-            cmd_tcoh[ch] = cmd.args[5][7:0];
-          end
-          default: ;
-        endcase
-      end
+      if (is_channel_cmd && cmd.channel() < num_channels && cmd.accepted())
+        update_command_view(cmd);
 
       if (cmd.opcode == OP_LATCH) foreach (channels[c]) channels[c].progress(1'b0);
       else if (is_channel_cmd && cmd.channel() < num_channels)
@@ -3328,10 +3433,13 @@ skipped before it", record_name(record), count, skipped_sequence));
 
     function void final_check();
       store.final_phase = 1'b1;
-      foreach (channels[c]) channels[c].progress(1'b1);
       foreach (commands[id])
-      if (!commands[id].acked)
-        store.lose($sformatf("ACK of command ID %0d opcode 0x%02x", id, commands[id].opcode));
+      if (!commands[id].acked && !commands[id].ack_lost) begin
+        if (store.dropped_allowance > 0 || skipped_sequence > 0)
+          declare_lost(commands[id], store.num_samples);
+        else store.lose($sformatf("ACK of command ID %0d opcode 0x%02x", id, commands[id].opcode));
+      end
+      foreach (channels[c]) channels[c].progress(1'b1);
       if (skipped_sequence != 0)
         store.fail(
             $sformatf(
@@ -3362,6 +3470,16 @@ skipped before it", record_name(record), count, skipped_sequence));
     // Records the model expected and never saw, and drops reported by OVERFLOW records
     function int unsigned records_missing();
       return store.missing;
+    endfunction
+
+    function int unsigned swaps_inferred();
+      int unsigned count = 0;
+      foreach (channels[c]) count += channels[c].swaps_lost;
+      return count;
+    endfunction
+
+    function int unsigned acks_lost();
+      return lost_acks;
     endfunction
 
     function int unsigned records_reported_dropped();
@@ -3410,6 +3528,9 @@ skipped", lost, unchecked);
             store.dropped_allowance,
             store.missing
         );
+      if (lost_acks != 0 || swaps_inferred() != 0)
+        $display("ppy_model: %0d ACKs and %0d SWAPs dropped, the channels followed across them",
+                 lost_acks, swaps_inferred());
       if (loops.defined()) $display("ppy_model: loop model loaded from %s", loops.table_path);
       else $display("ppy_model: no loop model, UPDATE records checked for header and block only");
       $display("ppy_model: %0d errors", store.errors);

@@ -193,7 +193,7 @@ class ppy_tb_env;
 
   // The master side of both AXI ports resets with the core
   task automatic assert_core_reset();
-    #(real'(rng.below(1000)) * 0.001);
+    #(real'(1 + rng.below(1000)) * 0.001);
     core_vif.rst_n = 0;
     axil.clear();
     fe.core_reset();
@@ -242,7 +242,7 @@ class ppy_tb_env;
   endtask
 
   task automatic pulse_fe_reset(int unsigned cycles);
-    #(real'(rng.below(1000)) * 0.01);
+    #(real'(1 + rng.below(1000)) * 0.01);
     fe_vif.rst_n = 0;
     fe.fe_reset();
     model.fe_reset();
@@ -342,11 +342,11 @@ class ppy_tb_env;
   // Commands
 
   task automatic push(bit [7:0] opcode, bit [31:0] args[6], output int id,
-                      input bit allow_full = 0);
+                      input bit allow_full = 0, input bit lock_held = 0);
     bit [1:0] resp;
     bit done;
     int order[$] = {0, 1, 2, 3, 4, 5};
-    push_lock.get(1);
+    if (!lock_held) push_lock.get(1);
     order.shuffle();
     foreach (order[k]) begin
       int a = order[k];
@@ -356,7 +356,7 @@ class ppy_tb_env;
     arg_cache_valid = 1;
     id = -1;
     axil.write(RegCmdPush, {24'd0, opcode}, resp, done);
-    push_lock.put(1);
+    if (!lock_held) push_lock.put(1);
     if (!done) return;
     if (resp == RespOkay) begin
       int unsigned words[6];

@@ -533,6 +533,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
   ppy_tb_random_fault_e faults[$];
   int unsigned command_count;
   int unsigned drop_blocks;
+  int unsigned drop_pushes;
 
   // Codes and the signals on them
   int code_length[NumCodes] = '{256, 256, 512, 1020, 1023};
@@ -585,6 +586,8 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     void'($value$plusargs("commands=%d", command_count));
     drop_blocks = 0;
     void'($value$plusargs("drop_blocks=%d", drop_blocks));
+    drop_pushes = 0;
+    void'($value$plusargs("drop_pushes=%d", drop_pushes));
     parse_faults();
   endfunction
 
@@ -1186,9 +1189,10 @@ class ppy_tb_test_random extends ppy_tb_search_test;
 
   // Firmware stops reading until the ring is full and holds it there for about one block, which
   // the 64-record FIFO absorbs. With +drop_blocks the hold lasts that many blocks longer, so
-  // channel, SYNC and ACQ records are dropped. No command is pushed from the time every earlier
-  // one has its ACK until the record FIFO takes records again, because the model needs every
-  // acknowledgment.
+  // channel, SYNC and ACQ records are dropped. The random commands wait from the time every
+  // earlier one has its ACK until the record FIFO takes records again. With +drop_pushes that
+  // many RECFGs go to running channels while records are dropped, so their ACKs and SWAP
+  // records are lost and the model has to follow the channels across them.
   local task automatic ring_full();
     bit [31:0] done_count;
     longint unsigned limit;
@@ -1216,7 +1220,8 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     if (full) begin
       coverage.host_cg.sample(1);
       env.core_cycles(4000 + rng.below(6000));
-      if (dropping) env.core_cycles(10240 * drop_blocks);
+      if (dropping && drop_pushes > 0) recfg_while_dropping();
+      else if (dropping) env.core_cycles(10240 * drop_blocks);
     end
     paused = 0;
 
@@ -1232,6 +1237,62 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     $display("random: reader paused until the ring %s%s", full ? "was full" : "timed out",
              dropping ? $sformatf(", then %0d blocks more", drop_blocks) : "");
   endtask
+
+  // The RECFGs wait until DROP_COUNT shows that the FIFO drops records, then go out a block
+  // apart, and the hold ends drop_blocks blocks after it began
+  local task automatic recfg_while_dropping();
+    longint unsigned limit = env.cycle + 64'(10240 * drop_blocks);
+    bit [31:0] drops_at_start;
+    bit [31:0] drops;
+    env.read_reg(RegDropCount, drops_at_start);
+    do begin
+      env.core_cycles(1000);
+      env.read_reg(RegDropCount, drops);
+    end while (drops == drops_at_start && env.cycle < limit && !resetting);
+    if (drops == drops_at_start) $display("random: no record dropped, so no RECFG pushed into the stretch");
+    for (int k = 0; k < int'(drop_pushes) && drops != drops_at_start && !resetting; k++) begin
+      bit [31:0] args[6];
+      int channel = drop_target(k);
+      int id;
+      if (channel < 0) break;
+      recfg_same(args, channel);
+      env.push(OP_RECFG, args, id, 1, 1);
+      $display("random: RECFG of channel %0d pushed while records are dropped (cmd %0d)", channel,
+               id);
+      env.core_cycles(10240);
+    end
+    while (env.cycle < limit && !resetting) env.core_cycles(1000);
+  endtask
+
+  // A running channel, one with one-period intervals and no sync or shadow first, taking
+  // each in turn
+  local function int drop_target(int turn);
+    int preferred[$];
+    int running[$];
+    for (int c = 0; c < env.num_channels; c++) begin
+      ppy_model_channel channel = env.model.channels[c];
+      if (!env.model.cmd_running[c]) continue;
+      running.push_back(c);
+      if (channel.st.active.tcoh == 1 && channel.sync_state == SYNC_NONE &&
+          !channel.st.shadow_pending)
+        preferred.push_back(c);
+    end
+    if (preferred.size() > 0) return preferred[turn % preferred.size()];
+    if (running.size() > 0) return running[turn % running.size()];
+    return -1;
+  endfunction
+
+  // A RECFG that rewrites the channel's settings as they are. All its records may be dropped,
+  // and with unchanged settings and intervals of one period the sums and loop updates do not
+  // depend on the epoch that the model infers for the swap.
+  local function void recfg_same(ref bit [31:0] args[6], input int channel);
+    loop_settings_t active = env.model.channels[channel].st.active;
+    args = '{default: 0};
+    args[0] = 32'(channel);
+    args[1] = {3'd0, active.d2, 3'd0, active.d1, 16'd0};
+    args[5] = common_word5(int'(active.tcoh), int'(active.pll_bw), int'(active.fll_bw),
+                           int'(active.dll_bw));
+  endfunction
 
   local function int unsigned overflow_records();
     return env.type_count.exists(REC_OVERFLOW) ? env.type_count[REC_OVERFLOW] : 0;
@@ -1542,6 +1603,14 @@ class ppy_tb_test_random extends ppy_tb_search_test;
         invariant_checks, unaddressed_dumps);
     $display("random: %0d core resets, %0d front-end resets, %0d aborts, %0d pushes refused",
              core_resets, fe_resets, abort_push_time.size(), push_refusals);
+    // A run that pushes into a drop stretch is there to lose ACKs and SWAPs, so one that lost
+    // neither has missed its purpose
+    if (drop_pushes > 0) begin
+      $display("random: %0d ACKs and %0d SWAP records dropped and followed by the model",
+               env.model.acks_lost(), env.model.swaps_inferred());
+      if (env.model.acks_lost() == 0 || env.model.swaps_inferred() == 0)
+        $error("the drop stretch lost no ACK or no SWAP record, so the run checks neither");
+    end
   endfunction
 endclass
 
