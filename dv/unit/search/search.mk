@@ -3,10 +3,16 @@ SEARCH_BUILD ?= $(BUILD)/search
 SEARCH_SOURCES := -F $(RTL)/common/common.f -F $(RTL)/code_mem/code_mem.f \
 	-F $(RTL)/search/search.f -F $(RTL)/search/search_checkers.f dv/unit/search/tb_search.sv
 
+# The 512-lane model runs one short search, so nearly all of its cost is the
+# compile of the unrolled lanes. Its C++ is built without optimization, which
+# cuts the compile to about a fifth and leaves a run of under two minutes.
+SEARCH_CXX_OPT_512 := OPT_FAST=-O0 OPT_GLOBAL=-O1
+
 # $(1) lane count, $(2) stimulus mode of the reference
 define search_build
 	@mkdir -p $(SEARCH_BUILD)/lanes$(1)
 	@$(VERILATOR) $(UNIT_VFLAGS) -GNUM_LANES=$(1) --top-module tb_search \
+	  $(if $(SEARCH_CXX_OPT_$(1)),-MAKEFLAGS "$(SEARCH_CXX_OPT_$(1))") \
 	  -Mdir $(SEARCH_BUILD)/lanes$(1)/obj $(SEARCH_SOURCES) \
 	  >$(SEARCH_BUILD)/lanes$(1)/build.log 2>&1 || { tail -n 40 $(SEARCH_BUILD)/lanes$(1)/build.log; false; }
 	python3 dv/unit/search/search_ref.py $(2) $(SEARCH_BUILD)/lanes$(1) $(1)
