@@ -88,7 +88,9 @@ export work root
 export MUTANT_MAKE_VARS=${MUTANT_MAKE_VARS:-}
 
 # Rows whose test took the most CPU time in the suite's recorded times start first.
-# A test with no recorded time counts as the longest.
+# A test with no recorded time counts as the longest. A row that an equivalence
+# proof covers survives its quick run, so it runs the whole test and then the
+# proof, and these rows start ahead of the others.
 declare -A seconds
 while read -r name target; do
   [[ -z ${name:-} || $name == \#* ]] && continue
@@ -99,8 +101,10 @@ done <dv/tests/cases/suite.txt
 results=$work/results.txt
 grep -v '^#' "$table" | awk -F'\t' 'NF >= 8' |
   while IFS=$'\t' read -r id unit file line class old new test waiver; do
-    printf '%s\t%s\n' "${seconds[$test]:-999999}" "$id"
-  done | sort -s -k1,1nr | cut -f2 |
+    proof=0
+    [[ ${waiver:-} =~ ^equivalent:\ proved\ by ]] && proof=1
+    printf '%s\t%s\t%s\n' "$proof" "${seconds[$test]:-999999}" "$id"
+  done | sort -s -k1,1nr -k2,2nr | cut -f3 |
   while read -r order; do
     awk -F'\t' -v id="$order" '$1 == id' "$table" |
       while IFS=$'\t' read -r id unit file line class old new test waiver; do
