@@ -18,10 +18,11 @@ TB_TESTS := $(shell awk '!/^\#/ && NF {print $$1}' $(TB_CASES))
 TB_PARAMS_small := -GNUM_CHANNELS=8 -GNUM_LANES=64
 TB_PARAMS_full := -GNUM_CHANNELS=48 -GNUM_LANES=512
 
-# Lint of the testbench itself is tb-lint; the block's lint is the project's lint target
 # The zero-delay scheduling is left out, which saves about a tenth of the run
 # time. Every delay in the testbench must then be non-zero, because a #0 met
 # at run time stops the run with a ZERODLY error and fails the test.
+
+# Lint of the testbench itself is tb-lint; the block's lint is the project's lint target
 TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --timescale 1ns/1fs --x-initial unique --x-assign unique --no-sched-zero-delay \
   -Idv/tb --top-module ppy_tb_top -j $(TB_JOBS)
