@@ -46,7 +46,7 @@ endif
 
 $(TB_BUILD)/%/Vppy_tb_top: $(TB_SOURCES) $(TB_RTL_LISTS) $(wildcard $(RTL)/*/*.sv $(RTL)/*/*.f)
 	@mkdir -p $(@D)
-	verilator $(TB_VFLAGS) $(TB_PARAMS_$*) -MAKEFLAGS "$(TB_CXX_OPT_$*)" -Mdir $(@D)/obj -o ../Vppy_tb_top \
+	verilator $(TB_VFLAGS) $(TB_PARAMS_$*) $(if $(TB_CXX_OPT_$*),-MAKEFLAGS "$(TB_CXX_OPT_$*)") -Mdir $(@D)/obj -o ../Vppy_tb_top \
 	  $(TB_RTL_FLAGS) $(TB_MODEL) -f dv/tb/tb.f dv/tb/ppy_tb_dpi.cpp > $(@D)/build.log 2>&1 || \
 	  { tail -n 40 $(@D)/build.log; exit 1; }
 
