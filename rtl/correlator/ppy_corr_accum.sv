@@ -88,6 +88,12 @@ module ppy_corr_accum
     return ACC_W'(ripple_sum(RIPPLE_W'(sum), RIPPLE_W'(part), 1'b0));
   endfunction
 
+  function automatic logic signed [ACC_W-1:0] trailing_part(group_sum_t group);
+    logic signed [GROUP_SUM_W-1:0] trailing;
+    trailing = GROUP_SUM_W'(ripple_sum(RIPPLE_W'(group.total), ~RIPPLE_W'(group.leading), 1'b1));
+    return ACC_W'(trailing);
+  endfunction
+
   // Sums. One adder per sum serves both cases: a closing group adds its
   // leading part for the dump and restarts from the trailing part, any other
   // group adds its total.
@@ -112,13 +118,13 @@ module ppy_corr_accum
     end else if (group_valid) begin
       for (int tap = 0; tap < NUM_TAPS; tap++) begin
         if (close) begin
-          sums[tap].i <= ACC_W'(group_sums[tap][0].trailing);
-          sums[tap].q <= ACC_W'(group_sums[tap][1].trailing);
+          sums[tap].i <= trailing_part(group_sums[tap][0]);
+          sums[tap].q <= trailing_part(group_sums[tap][1]);
         end else if (opened) begin
           sums[tap] <= sums_added[tap];
         end
       end
-      if (has_epoch) period_prompt <= ACC_W'(group_sums[TAP_P][PROMPT_I].trailing);
+      if (has_epoch) period_prompt <= trailing_part(group_sums[TAP_P][PROMPT_I]);
       else if (opened) period_prompt <= prompt_added;
     end
   end
@@ -196,7 +202,13 @@ module ppy_corr_accum
     end
   end
 
-  // Sync prompt
+  // Sync prompt. The block, task and channel come from the slot parameters,
+  // which hold until the next slot's datapath starts.
+  logic signed [ACC_W-1:0] prompt_i;
+  logic [GROUP_INDEX_W-2:0] prompt_group;
+  logic [GROUP_POS_W-1:0] prompt_position;
+  generation_t prompt_generation;
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) corr_sync_prompt_valid <= 1'b0;
     else corr_sync_prompt_valid <= emit_prompt;
@@ -204,12 +216,19 @@ module ppy_corr_accum
 
   always_ff @(posedge core_clk) begin
     if (emit_prompt) begin
-      corr_sync_prompt.prompt_i <= prompt_added;
-      corr_sync_prompt.epoch_time <= dump_next.epoch_time;
-      corr_sync_prompt.generation <= generation;
-      corr_sync_prompt.task_id <= params.state.task_id;
-      corr_sync_prompt.channel <= params.channel;
+      prompt_i <= prompt_added;
+      prompt_group <= group_index[GROUP_INDEX_W-2:0];
+      prompt_position <= epoch_position;
+      prompt_generation <= generation;
     end
+  end
+
+  always_comb begin
+    corr_sync_prompt.prompt_i = prompt_i;
+    corr_sync_prompt.epoch_time = {params.block, prompt_group, prompt_position};
+    corr_sync_prompt.generation = prompt_generation;
+    corr_sync_prompt.task_id = params.state.task_id;
+    corr_sync_prompt.channel = params.channel;
   end
 
   // Slot end

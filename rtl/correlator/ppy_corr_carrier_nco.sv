@@ -40,7 +40,7 @@ module ppy_corr_carrier_nco
 
   // Upper word of the sign-extended 8 x freq
   assign cycle_step = {{(CYCLE_W - 3) {steps[1][PHASE_W-1]}}, steps[1][PHASE_W-1-:3]};
-  assign phase_sum  = {1'b0, base_phase} + {1'b0, steps[8]};
+  assign phase_sum = (PHASE_W + 1)'(ripple_sum(RIPPLE_W'(base_phase), RIPPLE_W'(steps[8]), 1'b0));
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -68,7 +68,9 @@ module ppy_corr_carrier_nco
         base_phase <= phase_sum[PHASE_W-1:0];
         step_carry <= phase_sum[PHASE_W];
       end
-      if (step_taken) cycles <= cycles + cycle_step + CYCLE_W'(step_carry);
+      if (step_taken) begin
+        cycles <= CYCLE_W'(ripple_sum(RIPPLE_W'(cycles), RIPPLE_W'(cycle_step), step_carry));
+      end
     end
   end
 

@@ -63,16 +63,33 @@ module ppy_corr_code_nco
 
   assign steps = setup.code_steps;
 
+  // The short adds and compares below are ripple-carry sums. Only the
+  // fraction add of the base loop needs the flow's faster adder.
+  function automatic logic [RIPPLE_W-1:0] add(logic [RIPPLE_W-1:0] a, logic [RIPPLE_W-1:0] b);
+    return ripple_sum(a, b, 1'b0);
+  endfunction
+
+  function automatic logic [RIPPLE_W-1:0] subtract(logic [RIPPLE_W-1:0] a,
+                                                   logic [RIPPLE_W-1:0] b);
+    return ripple_sum(a, ~b, 1'b1);
+  endfunction
+
   function automatic logic [MASK33_W-1:0] mask_add(logic [MASK33_W-1:0] mask,
                                                    logic [ADVANCE_W-1:0] advance);
-    logic [MASK33_W:0] sum;
-    sum = (MASK33_W + 1)'(mask) + (MASK33_W + 1)'(advance);
-    return (sum >= MASK_PERIOD) ? MASK33_W'(sum - MASK_PERIOD) : MASK33_W'(sum);
+    logic [RIPPLE_W-1:0] sum;
+    logic [RIPPLE_W-1:0] over;
+    sum  = add(RIPPLE_W'(mask), RIPPLE_W'(advance));
+    over = subtract(sum, RIPPLE_W'(MASK_PERIOD));
+    return over[RIPPLE_W-1] ? MASK33_W'(sum) : MASK33_W'(over);
   endfunction
 
   function automatic logic [SEC_LEN_W-1:0] sec_step(logic [SEC_LEN_W-1:0] index,
                                                     logic [SEC_LEN_W-1:0] length);
-    return ({1'b0, index} + 1'b1 >= {1'b0, length}) ? '0 : index + 1'b1;
+    logic [RIPPLE_W-1:0] next;
+    logic [RIPPLE_W-1:0] over;
+    next = ripple_sum(RIPPLE_W'(index), '0, 1'b1);
+    over = subtract(next, RIPPLE_W'(length));
+    return over[RIPPLE_W-1] ? SEC_LEN_W'(next) : '0;
   endfunction
 
   // Base loop
@@ -108,10 +125,10 @@ module ppy_corr_code_nco
   always_comb begin
     frac_sum = {1'b0, base_frac} + {1'b0, steps[8][CODE_FRAC_W-1:0]};
     frac_carry = frac_sum[CODE_FRAC_W];
-    keep_low = base_chip + CHIP_W'(advance_low);
-    keep_high = base_chip + CHIP_W'(advance_high);
-    wrapped_low = $signed({1'b0, base_chip}) + wrap_low;
-    wrapped_high = $signed({1'b0, base_chip}) + wrap_high;
+    keep_low = CHIP_W'(add(RIPPLE_W'(base_chip), RIPPLE_W'(advance_low)));
+    keep_high = CHIP_W'(add(RIPPLE_W'(base_chip), RIPPLE_W'(advance_high)));
+    wrapped_low = (CHIP_W + 1)'(add(RIPPLE_W'(base_chip), RIPPLE_W'(wrap_low)));
+    wrapped_high = (CHIP_W + 1)'(add(RIPPLE_W'(base_chip), RIPPLE_W'(wrap_high)));
     if (frac_carry) begin
       wrap_base = !wrapped_high[CHIP_W];
       next_chip = wrap_base ? CHIP_W'(wrapped_high) : keep_high;
@@ -196,7 +213,7 @@ module ppy_corr_code_nco
     if (base_valid) begin
       s1_group <= base_group;
       s1_chip <= base_chip;
-      s1_chip_minus_len <= $signed({1'b0, base_chip}) - $signed({1'b0, code_len});
+      s1_chip_minus_len <= (CHIP_W + 1)'(subtract(RIPPLE_W'(base_chip), RIPPLE_W'(code_len)));
       s1_mask <= base_mask;
       s1_sec <= base_sec;
       s1_sec_next <= next_sec;
@@ -208,7 +225,8 @@ module ppy_corr_code_nco
         logic [CODE_FRAC_W:0] sum;
         sum = (CODE_FRAC_W + 1)'(ripple_sum(RIPPLE_W'(base_frac),
                                             RIPPLE_W'(steps[n][CODE_FRAC_W-1:0]), 1'b0));
-        s1_advance[n] <= steps[n][STEP_W-1-:ADVANCE_W] + ADVANCE_W'(sum[CODE_FRAC_W]);
+        s1_advance[n] <= ADVANCE_W'(ripple_sum(RIPPLE_W'(steps[n][STEP_W-1-:ADVANCE_W]), '0,
+                                               sum[CODE_FRAC_W]));
         if (n < SAMPLES_PER_WORD) s1_frac[n] <= sum[CODE_FRAC_W-1-:FRAC_TAP_W];
       end
     end
@@ -225,8 +243,8 @@ module ppy_corr_code_nco
     for (int n = 0; n <= SAMPLES_PER_WORD; n++) begin
       logic [CHIP_W-1:0] keep;
       logic signed [CHIP_W:0] over;
-      keep = s1_chip + CHIP_W'(s1_advance[n]);
-      over = s1_chip_minus_len + $signed({{(CHIP_W + 1 - ADVANCE_W) {1'b0}}, s1_advance[n]});
+      keep = CHIP_W'(add(RIPPLE_W'(s1_chip), RIPPLE_W'(s1_advance[n])));
+      over = (CHIP_W + 1)'(add(RIPPLE_W'(s1_chip_minus_len), RIPPLE_W'(s1_advance[n])));
       wrapped[n] = !over[CHIP_W];
       if (n < SAMPLES_PER_WORD) begin
         sample_chip[n] = wrapped[n] ? CHIP_W'(over) : keep;

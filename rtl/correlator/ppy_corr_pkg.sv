@@ -135,10 +135,9 @@ package ppy_corr_pkg;
     logic                        first_of_task;
   } accum_end_t;
 
-  // Group sums of one tap and one component (before the epoch, from it on, all)
+  // Group sums of one tap and one component (all, before the epoch)
   typedef struct packed {
     logic signed [GROUP_SUM_W-1:0] total;
-    logic signed [GROUP_SUM_W-1:0] trailing;
     logic signed [GROUP_SUM_W-1:0] leading;
   } group_sum_t;
 

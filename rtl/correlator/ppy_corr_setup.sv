@@ -79,15 +79,14 @@ module ppy_corr_setup
   assign ctx_read_en = slot_at_capture;
   assign ctx_read_addr = CTX_ADDR_W'(slot_channel);
 
-  // Captured manager read
+  // Captured manager read. The settings and NCO words go straight into the
+  // setup register, so their bits here have no load and synthesis drops them.
+  // verilator lint_off UNUSEDSIGNAL
   chan_slot_t slot_q;
-  channel_t   channel_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge core_clk) begin
-    if (slot_at_capture) begin
-      slot_q <= mgr_corr_slot;
-      channel_q <= slot_channel;
-    end
+    if (slot_at_capture) slot_q <= mgr_corr_slot;
   end
 
   // Start and run decision
@@ -99,7 +98,7 @@ module ppy_corr_setup
   corr_ctx_t                    init_state;
   corr_ctx_t                    state_now;
 
-  assign channel_index = CTX_ADDR_W'(channel_q);
+  assign channel_index = CTX_ADDR_W'(setup.channel);
   assign init_now = slot_q.enabled && slot_q.init_pending && slot_q.init_block == block_index;
   assign run_now = slot_q.enabled && (running[channel_index] || init_now);
   assign latch_now = run_now && slot_q.latch_pending && slot_q.latch_block == block_index;
@@ -152,8 +151,8 @@ module ppy_corr_setup
     if (carrier_step_at[0]) carrier_base = freq;
     else if (carrier_step_at[1]) carrier_base = setup.carrier_steps[3];
     else carrier_base = setup.carrier_steps[5];
-    code_multiple = code_base + (rate << 1);
-    carrier_multiple = carrier_base + (freq << 1);
+    code_multiple = STEP_W'(ripple_sum(RIPPLE_W'(code_base), RIPPLE_W'(rate) << 1, 1'b0));
+    carrier_multiple = PHASE_W'(ripple_sum(RIPPLE_W'(carrier_base), RIPPLE_W'(freq) << 1, 1'b0));
   end
 
   // Epoch scout. The residual starts at frac - (len - chip) x 2^32 and takes
@@ -230,15 +229,17 @@ module ppy_corr_setup
 
   // Slot setup register
   always_ff @(posedge core_clk) begin
+    if (slot_at_capture) begin
+      setup.channel <= slot_channel;
+      setup.carrier_freq <= mgr_corr_slot.carrier_freq;
+      setup.code_rate <= mgr_corr_slot.code_rate;
+      setup.active <= mgr_corr_slot.active;
+      setup.shadow <= mgr_corr_slot.shadow;
+    end
     if (slot_at_load) begin
       setup.run <= run_now;
       setup.start <= init_now;
-      setup.channel <= channel_q;
       setup.block <= block_index;
-      setup.carrier_freq <= slot_q.carrier_freq;
-      setup.code_rate <= slot_q.code_rate;
-      setup.active <= slot_q.active;
-      setup.shadow <= slot_q.shadow;
       setup.state <= state_now;
       setup.swap_armed <= 1'b0;
       setup.swap <= 1'b0;
@@ -281,33 +282,36 @@ module ppy_corr_setup
     end
   end
 
-  // Code prime, one clock after the load
+  // Code prime, one clock after the load. Its fields are setup registers,
+  // which hold until the next slot.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) corr_code_prime_valid <= 1'b0;
     else corr_code_prime_valid <= slot_at_load && run_now;
   end
 
-  always_ff @(posedge core_clk) begin
-    if (slot_at_load) begin
-      corr_code_prime.cfg <= slot_q.active.code;
-      corr_code_prime.chip <= state_now.chip;
-      corr_code_prime.sec_index <= state_now.sec_index;
-    end
+  always_comb begin
+    corr_code_prime.cfg = setup.active.code;
+    corr_code_prime.chip = setup.state.chip;
+    corr_code_prime.sec_index = setup.state.sec_index;
   end
 
-  // Swap report
+  // Swap report, also from setup registers apart from the new generation
+  generation_t swap_generation;
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) corr_mgr_swap_valid <= 1'b0;
     else corr_mgr_swap_valid <= slot_at_decide && swap_now;
   end
 
   always_ff @(posedge core_clk) begin
-    if (slot_at_decide) begin
-      corr_mgr_swap.channel <= setup.channel;
-      corr_mgr_swap.generation <= setup.state.generation + 1'b1;
-      corr_mgr_swap.epoch_time <= {setup.block, first_epoch_sample};
-      corr_mgr_swap.shadow_version <= slot_q.shadow_version;
-    end
+    if (slot_at_decide) swap_generation <= setup.state.generation + 1'b1;
+  end
+
+  always_comb begin
+    corr_mgr_swap.channel = setup.channel;
+    corr_mgr_swap.generation = swap_generation;
+    corr_mgr_swap.epoch_time = {setup.block, setup.first_epoch_sample};
+    corr_mgr_swap.shadow_version = slot_q.shadow_version;
   end
 
   // LATCH record from the state at the block's first sample
@@ -316,14 +320,14 @@ module ppy_corr_setup
   always_comb begin
     latch_record = '0;
     latch_record.rtype = REC_LATCH;
-    latch_record.channel = 8'(channel_q);
+    latch_record.channel = 8'(setup.channel);
     latch_record.generation = state_now.generation;
     latch_record.sample_time = {block_index, SAMPLE_INDEX_W'(0)};
     latch_record.payload[0+:64] = {state_now.cycle_count, state_now.carrier_phase};
     latch_record.payload[64+:64] = {
       5'd0, state_now.sec_index, 2'd0, state_now.chip, state_now.code_frac
     };
-    latch_record.payload[128+:64] = {slot_q.code_rate, slot_q.carrier_freq};
+    latch_record.payload[128+:64] = {setup.code_rate, setup.carrier_freq};
     latch_record.payload[192+:64] = 64'(state_now.period_count);
   end
 

@@ -36,61 +36,78 @@ module ppy_corr_wipe
     endcase
   endfunction
 
-  // first + second or first - second, in one adder with the carry in the low bit
+  // Odd sample magnitude times a table magnitude as shifted ripple-carry adds
+  function automatic logic [PRODUCT_W-1:0] scale(logic [SAMPLE_CODE_W-1:0] magnitude,
+                                                 logic [TRIG_W-2:0] entry);
+    logic [RIPPLE_W-1:0] product;
+    product = RIPPLE_W'(entry);
+    for (int k = 1; k < SAMPLE_CODE_W; k++) begin
+      product = ripple_sum(product, magnitude[k] ? RIPPLE_W'(entry) << k : '0, 1'b0);
+    end
+    return PRODUCT_W'(product);
+  endfunction
+
+  // first + second or first - second
   function automatic logic signed [WIPED_W-1:0] add_or_subtract(logic [PRODUCT_W-1:0] first,
                                                                 logic [PRODUCT_W-1:0] second,
                                                                 logic subtract);
-    // verilator lint_off UNUSEDSIGNAL
-    logic [WIPED_W:0] sum;
-    // verilator lint_on UNUSEDSIGNAL
-    sum = {(WIPED_W - PRODUCT_W)'(0), first, 1'b1} +
-        {WIPED_W'(second) ^ {WIPED_W{subtract}}, subtract};
-    return sum[WIPED_W:1];
+    return WIPED_W'(ripple_sum(RIPPLE_W'(first), RIPPLE_W'(second) ^ {RIPPLE_W{subtract}},
+                               subtract));
   endfunction
 
   // The register loads every clock. Its input holds between slots and only
   // valid groups are ever accumulated, so it needs no enable.
-  always_ff @(posedge core_clk) begin
-    for (int n = 0; n < SAMPLES_PER_WORD; n++) begin
-      logic [SAMPLE_CODE_W-1:0] code_i;
-      logic [SAMPLE_CODE_W-1:0] code_q;
-      logic [SAMPLE_CODE_W-1:0] magnitude_i;
-      logic [SAMPLE_CODE_W-1:0] magnitude_q;
-      logic [1:0] quadrant;
-      logic [OCTANT_W-1:0] position;
-      logic [TRIG_W-2:0] cosine;
-      logic [TRIG_W-2:0] sine;
-      logic cosine_negative;
-      logic sine_negative;
-      logic [3:0] sign;
+  for (genvar n = 0; n < SAMPLES_PER_WORD; n++) begin : g_sample
+    logic [SAMPLE_CODE_W-1:0] code_i;
+    logic [SAMPLE_CODE_W-1:0] code_q;
+    logic [SAMPLE_CODE_W-1:0] magnitude_i;
+    logic [SAMPLE_CODE_W-1:0] magnitude_q;
+    logic [1:0] quadrant;
+    logic [OCTANT_W-1:0] position;
+    logic [TRIG_W-2:0] cosine;
+    logic [TRIG_W-2:0] sine;
+    logic cosine_negative;
+    logic sine_negative;
+    logic [3:0] sign;
 
-      code_i = sample_word[SAMPLE_W*n+:SAMPLE_CODE_W];
-      code_q = sample_word[SAMPLE_W*n+SAMPLE_CODE_W+:SAMPLE_CODE_W];
-      magnitude_i = {code_i[SAMPLE_CODE_W-2:0], 1'b1};
-      magnitude_q = {code_q[SAMPLE_CODE_W-2:0], 1'b1};
+    assign code_i = sample_word[SAMPLE_W*n+:SAMPLE_CODE_W];
+    assign code_q = sample_word[SAMPLE_W*n+SAMPLE_CODE_W+:SAMPLE_CODE_W];
+    assign magnitude_i = {code_i[SAMPLE_CODE_W-2:0], 1'b1};
+    assign magnitude_q = {code_q[SAMPLE_CODE_W-2:0], 1'b1};
 
-      // Odd quadrants read the table backwards and swap cosine and sine
-      quadrant = phase_index[n][TABLE_INDEX_W-1-:2];
-      position = phase_index[n][OCTANT_W-1:0] ^ {OCTANT_W{quadrant[0]}};
-      cosine = carrier_magnitude(position);
-      sine = carrier_magnitude(~position);
-      cosine_negative = quadrant[1] ^ quadrant[0];
-      sine_negative = quadrant[1];
+    // Odd quadrants read the table backwards and swap cosine and sine
+    assign quadrant = phase_index[n][TABLE_INDEX_W-1-:2];
+    assign position = phase_index[n][OCTANT_W-1:0] ^ {OCTANT_W{quadrant[0]}};
+    assign cosine = carrier_magnitude(position);
+    assign sine = carrier_magnitude(~position);
+    assign cosine_negative = quadrant[1] ^ quadrant[0];
+    assign sine_negative = quadrant[1];
 
-      // Signs of sI cos, sQ sin, sQ cos and sI sin
-      sign[0] = code_i[SAMPLE_CODE_W-1] ^ cosine_negative;
-      sign[1] = code_q[SAMPLE_CODE_W-1] ^ sine_negative;
-      sign[2] = code_q[SAMPLE_CODE_W-1] ^ cosine_negative;
-      sign[3] = code_i[SAMPLE_CODE_W-1] ^ sine_negative;
+    // Signs of sI cos, sQ sin, sQ cos and sI sin
+    assign sign[0] = code_i[SAMPLE_CODE_W-1] ^ cosine_negative;
+    assign sign[1] = code_q[SAMPLE_CODE_W-1] ^ sine_negative;
+    assign sign[2] = code_q[SAMPLE_CODE_W-1] ^ cosine_negative;
+    assign sign[3] = code_i[SAMPLE_CODE_W-1] ^ sine_negative;
 
-      // wI = sI cos + sQ sin and wQ = sQ cos - sI sin
-      wiped_i[n] <= add_or_subtract(PRODUCT_W'(magnitude_i * cosine),
-                                    PRODUCT_W'(magnitude_q * sine), sign[0] ^ sign[1]);
-      wiped_q[n] <= add_or_subtract(PRODUCT_W'(magnitude_q * cosine),
-                                    PRODUCT_W'(magnitude_i * sine), !(sign[2] ^ sign[3]));
-      negate_i[n] <= sign[0];
-      negate_q[n] <= sign[2];
+    // wI = sI cos + sQ sin and wQ = sQ cos - sI sin
+    logic signed [WIPED_W-1:0] wiped_i_q;
+    logic signed [WIPED_W-1:0] wiped_q_q;
+    logic negate_i_q;
+    logic negate_q_q;
+
+    always_ff @(posedge core_clk) begin
+      wiped_i_q <= add_or_subtract(scale(magnitude_i, cosine), scale(magnitude_q, sine),
+                                   sign[0] ^ sign[1]);
+      wiped_q_q <= add_or_subtract(scale(magnitude_q, cosine), scale(magnitude_i, sine),
+                                   !(sign[2] ^ sign[3]));
+      negate_i_q <= sign[0];
+      negate_q_q <= sign[2];
     end
+
+    assign wiped_i[n]  = wiped_i_q;
+    assign wiped_q[n]  = wiped_q_q;
+    assign negate_i[n] = negate_i_q;
+    assign negate_q[n] = negate_q_q;
   end
 
 endmodule
