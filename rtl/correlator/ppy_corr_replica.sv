@@ -44,24 +44,47 @@ module ppy_corr_replica
     end
   end
 
-  // Tap selection with each sample's own spacing, every clock like the wipe
+  // Tap selection. Each spacing picks an eight-bit slice of the window, so
+  // the old and new spacings need one shifter each, and every sample then
+  // takes the slice of its own spacing.
+  localparam int REGION_W = SAMPLES_PER_WORD + MAX_SPACING;
+
+  function automatic logic [SAMPLES_PER_WORD-1:0] early_slice(logic [WINDOW_W-1:0] bits,
+                                                             logic [SPACING_W-1:0] spacing);
+    logic [REGION_W-1:0] region;
+    region = bits[WINDOW_CENTRE+:REGION_W];
+    return SAMPLES_PER_WORD'(region >> spacing);
+  endfunction
+
+  // The late side shifts by 31 - spacing, which is the inverted spacing
+  function automatic logic [SAMPLES_PER_WORD-1:0] late_slice(logic [WINDOW_W-1:0] bits,
+                                                            logic [SPACING_W-1:0] spacing);
+    logic [REGION_W-1:0] region;
+    region = bits[WINDOW_CENTRE-MAX_SPACING+:REGION_W];
+    return SAMPLES_PER_WORD'(region >> ~spacing);
+  endfunction
+
+  logic [1:0][NUM_TAPS-1:0][SAMPLES_PER_WORD-1:0] slices;
+
+  always_comb begin
+    slices[0][TAP_VE] = early_slice(window, very_early_old);
+    slices[0][TAP_E]  = early_slice(window, early_old);
+    slices[0][TAP_P]  = window[WINDOW_CENTRE+:SAMPLES_PER_WORD];
+    slices[0][TAP_L]  = late_slice(window, early_old);
+    slices[0][TAP_VL] = late_slice(window, very_early_old);
+    slices[1][TAP_VE] = early_slice(window, very_early_new);
+    slices[1][TAP_E]  = early_slice(window, early_new);
+    slices[1][TAP_P]  = window[WINDOW_CENTRE+:SAMPLES_PER_WORD];
+    slices[1][TAP_L]  = late_slice(window, early_new);
+    slices[1][TAP_VL] = late_slice(window, very_early_new);
+  end
+
+  // Every clock like the wipe
   always_ff @(posedge core_clk) begin
-    for (int n = 0; n < SAMPLES_PER_WORD; n++) begin
-      int centre;
-      int early;
-      int very_early;
-      logic [SPACING_W-1:0] early_spacing;
-      logic [SPACING_W-1:0] very_early_spacing;
-      early_spacing = new_spacing[n] ? early_new : early_old;
-      very_early_spacing = new_spacing[n] ? very_early_new : very_early_old;
-      centre = WINDOW_CENTRE + n;
-      early = int'(early_spacing);
-      very_early = int'(very_early_spacing);
-      tap_bits[TAP_VE][n] <= window[centre+very_early];
-      tap_bits[TAP_E][n]  <= window[centre+early];
-      tap_bits[TAP_P][n]  <= window[centre];
-      tap_bits[TAP_L][n]  <= window[centre-early];
-      tap_bits[TAP_VL][n] <= window[centre-very_early];
+    for (int tap = 0; tap < NUM_TAPS; tap++) begin
+      for (int n = 0; n < SAMPLES_PER_WORD; n++) begin
+        tap_bits[tap][n] <= slices[new_spacing[n]][tap][n];
+      end
     end
   end
 
