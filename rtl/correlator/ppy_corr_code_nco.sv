@@ -63,8 +63,9 @@ module ppy_corr_code_nco
 
   assign steps = setup.code_steps;
 
-  // The short adds and compares below are ripple-carry sums. Only the
-  // fraction add of the base loop needs the flow's faster adder.
+  // Adds and compares are ripple-carry sums. The base loop has room for the
+  // carry chain of its fraction add, because the chip candidates settle
+  // while the carry ripples.
   function automatic logic [RIPPLE_W-1:0] add(logic [RIPPLE_W-1:0] a, logic [RIPPLE_W-1:0] b);
     return ripple_sum(a, b, 1'b0);
   endfunction
@@ -123,7 +124,7 @@ module ppy_corr_code_nco
   logic                            next_polarity;
 
   always_comb begin
-    frac_sum = {1'b0, base_frac} + {1'b0, steps[8][CODE_FRAC_W-1:0]};
+    frac_sum = (CODE_FRAC_W + 1)'(add(RIPPLE_W'(base_frac), RIPPLE_W'(steps[8][CODE_FRAC_W-1:0])));
     frac_carry = frac_sum[CODE_FRAC_W];
     keep_low = CHIP_W'(add(RIPPLE_W'(base_chip), RIPPLE_W'(advance_low)));
     keep_high = CHIP_W'(add(RIPPLE_W'(base_chip), RIPPLE_W'(advance_high)));
