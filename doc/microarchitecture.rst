@@ -506,21 +506,23 @@ the fetch.
      - wiped I and Q of each sample as a 10-bit value and a negate bit, and tap bits selected from the replica window
    * - sign
      - ``ppy_corr_mac``
-     - pair sums and the plain sums of the group and of its leading part, shared by all taps
+     - pair sums, the plain sum of the group, and the plain sum of its leading part with and without the split sample, shared by all taps
    * - tree
      - ``ppy_corr_mac``
-     - masked sums of each tap, giving its leading, trailing and total sums (13 bits)
+     - masked sums of each tap, giving its total and leading sums (13 bits)
    * - accumulate
      - ``ppy_corr_accum``
-     - 32-bit accumulation, interval close and dump
+     - trailing sums, 32-bit accumulation, interval close and dump
 
 The wipe folds the 32-entry phase into a quadrant and a position in the
 octant. The cosine and sine magnitudes of a position are two entries of one
 eight-entry table (16, 15, 14, 12, 10, 8, 5, 2 and the same read backwards),
 the odd quadrants swap them, and the quadrant gives their signs. Each wiped
 component is then a sum or difference of two small unsigned products, such
-as 15 × 14 ± 3 × 10, followed by a sign. The sign is not applied in the
-wipe. It leaves as a negate bit, which the MAC xors into the tap bits.
+as 15 × 14 ± 3 × 10, followed by a sign. Each product is the table entry
+plus up to three shifted copies of it, because the sample magnitude is odd.
+The sign is not applied in the wipe. It leaves as a negate bit, which the
+MAC xors into the tap bits.
 
 The MAC uses the fact that a tap adds (1 - 2\ *e*) *x* over the group, where
 *x* is the wiped value and *e* its negate bit xor the tap's replica bit. We
@@ -528,8 +530,19 @@ write this as *W* - 2\ *M*, where *W* is the plain sum of the eight values
 and *M* the sum of the values whose *e* is 1. *W* is the same for all five
 taps, and *M* needs no negation. A pair of samples adds one of four values
 (0, either value, or their sum) to *M*, and the pair sums are shared too.
-The leading part is formed the same way from the samples before the epoch,
-and the trailing part is the total minus the leading part. Every group sum
+
+The leading part (the samples before the epoch) comes almost free from the
+same sums. Each tap adds its four pair terms in order, so the running sums
+after one, two and three pairs are the leading *M* of an epoch at
+position 2, 4 or 6. For an odd position the pair that the epoch splits
+adds its first value when that value's *e* is 1. We fold this into the
+plain sum instead. The sign stage forms both the leading *W* and the
+leading *W* less twice the split value, and each tap picks one of them by
+its *e* of that sample. For example, with the epoch at position 5 a tap
+takes its running sum after two pairs and, where *e*\ :sub:`4` is 1, the
+leading *W* less 2\ *x*\ :sub:`4`. The accumulator forms the trailing part
+as the total minus the leading part, which it needs only in a group with
+an epoch. Every group sum
 is at most 8 × 330 in magnitude (15 × (14 + 8) is the largest wiped value),
 so 13 bits hold it exactly and the sums wrap at that width without error.
 
@@ -539,7 +552,10 @@ groups of a running slot are ever accumulated, so they need no enable.
 
 The replica window (``ppy_corr_replica``) is nine groups (72 bits), four on
 either side of the group being correlated, so every tap up to 31 samples
-away is a plain bit select. Before the first replica arrives it is loaded
+away is a plain bit select. A spacing picks one eight-bit slice of the
+window for all samples of the group, so the old and the new spacings each
+need one shifter per tap, and each sample then takes its bit from the slice
+of its own spacing. Before the first replica arrives it is loaded
 with the 31 replica bits that the previous block of the channel left in its
 context, and after the last group the last 31 bits go back to the context.
 Saving them is what lets a slot generate only 1,056 replica samples and fit
@@ -625,15 +641,24 @@ Area
 ~~~~
 
 At the layout size ``make synth-unit UNIT=ppy_correlator UNIT_CHANNELS=8
-UNIT_LANES=64`` maps the correlator to 39,782 cells with a worst setup slack
-of +907.3 ps at the slow corner, against a budget of 40,000 cells. The
+UNIT_LANES=64`` maps the correlator to 35,020 cells with a worst setup slack
+of +907.7 ps at the slow corner, against a budget of 40,000 cells. The
 48-channel build was not measured with this target. Most of the logic is
 adders, and the flow maps every ``+`` to a Kogge-Stone adder, so the design
-keeps the adder count down: the shared pair sums and masked sums of the MAC,
-one adder per accumulator, and one adder per NCO for the steps. The
-accumulator adders and the per-sample sums of both NCOs have room for a
-carry chain and are written as ripple-carry sums (``ripple_sum`` in
-``ppy_corr_pkg``), which map to fewer cells.
+keeps the adder count down: the shared pair sums and running sums of the
+MAC, one adder per accumulator, and one adder per NCO for the steps. Adds
+with room for a carry chain are written as ripple-carry sums
+(``ripple_sum`` in ``ppy_corr_pkg``), which map to fewer cells. The slack
+allows this for nearly every add in the unit, including the fraction add of
+the code NCO's base loop and the 43-bit scout trial, which is two ripple
+sums in a chain. A chain of ripple adds, like the running sums of the MAC,
+is fast because each add's carry starts as soon as the low bits of the add
+before it settle.
+
+Registers that would only copy a held value are left out. The setup takes
+the settings and NCO words from the manager's answer directly, and the code
+prime, the swap report and the sync prompt read the setup, slot and
+datapath parameter registers, which hold until the next slot needs them.
 
 Loops
 -----
