@@ -31,8 +31,11 @@ module ppy_corr_replica
 
   localparam logic [GROUP_INDEX_W-1:0] LAST_GROUP = GROUP_INDEX_W'(DATA_GROUPS - 1);
 
-  // Window of nine groups, bit j is sample 8g - 32 + j of group g
+  // Window of nine groups, bit j is sample 8g - 32 + j of group g. Bit 0 is
+  // one sample older than the latest tap reaches, so nothing reads it.
+  // verilator lint_off UNUSEDSIGNAL
   logic [WINDOW_W-1:0] window;
+  // verilator lint_on UNUSEDSIGNAL
 
   // The window shifts every clock. Replica bits outside a running slot are
   // never selected, so the replica valid only matters to the checker.
@@ -49,34 +52,31 @@ module ppy_corr_replica
   // takes the slice of its own spacing.
   localparam int REGION_W = SAMPLES_PER_WORD + MAX_SPACING;
 
-  function automatic logic [SAMPLES_PER_WORD-1:0] early_slice(logic [WINDOW_W-1:0] bits,
-                                                             logic [SPACING_W-1:0] spacing);
-    logic [REGION_W-1:0] region;
-    region = bits[WINDOW_CENTRE+:REGION_W];
-    return SAMPLES_PER_WORD'(region >> spacing);
-  endfunction
-
   // The late side shifts by 31 - spacing, which is the inverted spacing
-  function automatic logic [SAMPLES_PER_WORD-1:0] late_slice(logic [WINDOW_W-1:0] bits,
-                                                            logic [SPACING_W-1:0] spacing);
-    logic [REGION_W-1:0] region;
-    region = bits[WINDOW_CENTRE-MAX_SPACING+:REGION_W];
-    return SAMPLES_PER_WORD'(region >> ~spacing);
+  logic [REGION_W-1:0] early_region;
+  logic [REGION_W-1:0] late_region;
+
+  assign early_region = window[WINDOW_CENTRE+:REGION_W];
+  assign late_region  = window[WINDOW_CENTRE-MAX_SPACING+:REGION_W];
+
+  function automatic logic [SAMPLES_PER_WORD-1:0] slice(logic [REGION_W-1:0] region,
+                                                       logic [SPACING_W-1:0] shift);
+    return SAMPLES_PER_WORD'(region >> shift);
   endfunction
 
   logic [1:0][NUM_TAPS-1:0][SAMPLES_PER_WORD-1:0] slices;
 
   always_comb begin
-    slices[0][TAP_VE] = early_slice(window, very_early_old);
-    slices[0][TAP_E]  = early_slice(window, early_old);
+    slices[0][TAP_VE] = slice(early_region, very_early_old);
+    slices[0][TAP_E]  = slice(early_region, early_old);
     slices[0][TAP_P]  = window[WINDOW_CENTRE+:SAMPLES_PER_WORD];
-    slices[0][TAP_L]  = late_slice(window, early_old);
-    slices[0][TAP_VL] = late_slice(window, very_early_old);
-    slices[1][TAP_VE] = early_slice(window, very_early_new);
-    slices[1][TAP_E]  = early_slice(window, early_new);
+    slices[0][TAP_L]  = slice(late_region, ~early_old);
+    slices[0][TAP_VL] = slice(late_region, ~very_early_old);
+    slices[1][TAP_VE] = slice(early_region, very_early_new);
+    slices[1][TAP_E]  = slice(early_region, early_new);
     slices[1][TAP_P]  = window[WINDOW_CENTRE+:SAMPLES_PER_WORD];
-    slices[1][TAP_L]  = late_slice(window, early_new);
-    slices[1][TAP_VL] = late_slice(window, very_early_new);
+    slices[1][TAP_L]  = slice(late_region, ~early_new);
+    slices[1][TAP_VL] = slice(late_region, ~very_early_new);
   end
 
   // Every clock like the wipe

@@ -164,19 +164,21 @@ module ppy_corr_setup
   logic                             scout_far;
   logic signed [          CHIP_W:0] chips_to_wrap;
   logic signed [       SCOUT_W-1:0] scout_trial;
-  logic        [      RIPPLE_W-1:0] trial_low;
-  logic        [      RIPPLE_W-1:0] trial_high;
+  logic        [     CODE_FRAC_W:0] trial_low;
+  logic        [SCOUT_W-CODE_FRAC_W-1:0] trial_high;
 
   assign chips_to_wrap = (CHIP_W + 1)'(ripple_sum(RIPPLE_W'(setup.active.code.code_len),
                                                   ~RIPPLE_W'(setup.state.chip), 1'b1));
 
   // The trial add is wider than one ripple sum, so it takes two in a chain
-  assign trial_low = ripple_sum(RIPPLE_W'(scout_residual[CODE_FRAC_W-1:0]),
-                                RIPPLE_W'(scout_step[CODE_FRAC_W-1:0]), 1'b0);
-  assign trial_high = ripple_sum(RIPPLE_W'(scout_residual[SCOUT_W-1:CODE_FRAC_W]),
-                                 RIPPLE_W'(scout_step[SCOUT_STEP_W-1:CODE_FRAC_W]),
-                                 trial_low[CODE_FRAC_W]);
-  assign scout_trial = {trial_high[SCOUT_W-CODE_FRAC_W-1:0], trial_low[CODE_FRAC_W-1:0]};
+  assign trial_low = (CODE_FRAC_W + 1)'(ripple_sum(RIPPLE_W'(scout_residual[CODE_FRAC_W-1:0]),
+                                                   RIPPLE_W'(scout_step[CODE_FRAC_W-1:0]), 1'b0));
+  assign trial_high = (SCOUT_W - CODE_FRAC_W)'(ripple_sum(
+      RIPPLE_W'(scout_residual[SCOUT_W-1:CODE_FRAC_W]),
+      RIPPLE_W'(scout_step[SCOUT_STEP_W-1:CODE_FRAC_W]),
+      trial_low[CODE_FRAC_W]
+  ));
+  assign scout_trial = {trial_high, trial_low[CODE_FRAC_W-1:0]};
 
   always_ff @(posedge core_clk) begin
     if (slot_at_scout_init) begin
