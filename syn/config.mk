@@ -50,6 +50,4 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
-# A 2 um halo left M2 channels between the top level's 139 macros that the
-# power grid could not repair (PDN-0179), so the macros keep 10 um apart
-export MACRO_PLACE_HALO = 10 10
+export MACRO_PLACE_HALO = 2 2
