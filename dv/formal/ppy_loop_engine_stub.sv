@@ -22,6 +22,7 @@ module ppy_loop_engine
     input  logic         [TCOH_SAMPLES_W-1:0] start_next_samples,
     input  logic         [              20:0] start_spacing_product,
     input  logic                              start_boc,
+    input  logic                              start_tmboc,
     input  logic         [       EPOCH_W-1:0] start_shortfall,
     input  logic         [              31:0] start_ratio,
     input  logic                              start_wiped,
