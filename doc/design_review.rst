@@ -279,12 +279,17 @@ arithmetic.
        takes σ = (2 - 6Δ) / 3, which follows the admitted spacings down to
        the lobe edge (Loop arithmetic, Gains). TRK and RECFG reject 3 × *d*\ :sub:`1` at or
        above the samples per chip for a BOC descriptor with
-       ``BAD_SPACING``. The factor does not fit TMBOC, whose BOC(6,1) chips
-       change the slope with the spacing, and the TMBOC code-loop bandwidth
-       is not specified.
+       ``BAD_SPACING``. A TMBOC dump takes σ = 66/179 - 2Δ instead, because
+       inside 1/12 chip its main lobe is 1 - (179/33)\|τ\|, and TRK and RECFG
+       also reject 12 × *d*\ :sub:`1` at or above the samples per chip on a
+       TMBOC descriptor, where the BOC(6,1) chips flatten the slope.
      - ``test-loops-boc-spacing`` measures the BOC(1,1) DLL noise bandwidth
        at spacings of 0.05 and 0.1 chip, and ``tb-boc_spacing`` checks the
        rejects and the updates of an accepted BOC channel at the top level.
+       ``test-loops-tmboc-spacing`` measures the TMBOC DLL at 0.025 and 0.05
+       chip, ``tb-tmboc_spacing`` tracks a TMBOC channel at two spacings with
+       every update checked against the model, and ``tb-tmboc_spacing_checks``
+       checks the TMBOC rejects.
    * - R4-3
      - The correction table and the bandwidth measurements apply an update
        from the first sample of the next interval, but the NCO takes it from
