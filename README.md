@@ -43,7 +43,7 @@ block through AXI4-Lite registers and a command queue.
   tables of up to 16,383 chips, and coherent intervals of whole code periods.
 - Loops in hardware: Costas and four-quadrant PLL discriminators, FLL assist,
   normalized early-minus-late DLL with its gain corrected for the programmed
-  tap spacing and for BPSK or BOC replicas, gains derived from Bn and T up to
+  tap spacing and for BPSK, BOC(1,1) or TMBOC replicas, gains derived from Bn and T up to
   Bn·T = 0.5, and updates scaled to the interval they govern, including an
   interval cut short by a swap, so tcoh and bandwidth changes keep the NCO
   words continuous.
@@ -69,7 +69,7 @@ and `doc/design_review.rst` lists the review findings with their tests.
 | command | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout-size builds |
-| `make test` | every unit and top-level test of `dv/tests/cases/suite.txt` (directed tests, eleven constrained-random runs, the search targets), ending with `N passed, M failed` |
+| `make test` | every unit and top-level test of `dv/tests/cases/suite.txt` (directed tests, twelve constrained-random runs, the search targets), ending with `N passed, M failed` |
 | `make elab` | Yosys reads the full design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy and runs its test, and runs the equivalence proof of each survivor |
 | `make formal` | SymbiYosys proofs of the ingress FIFO (including progress), command queue, register push, loops dump FIFO, code memory arbiter, record path and sync pool ownership |
@@ -77,13 +77,17 @@ and `doc/design_review.rst` lists the review findings with their tests.
 | `make load`, `make search-targets`, `make sync-rate`, `make pll-variance`, `make test-loops-*`, `make loop-response` | the measured targets below |
 | `make tb-long-sync_l5q_real`, `make tb-long-sync_e5aq_real`, `make tb-long-sync_l1c_full` | sync at real code lengths, too long for CI |
 | `make synth`, `make synth-unit UNIT=<module>`, `make pnr`, `make pnr-unit UNIT=<module>` | synthesis, timing and layout on ASAP7, see `syn/README.rst` |
+| `make netlist-reset`, `make netlist-test` | the synthesized top at 8 channels and 64 lanes in Icarus: reset from X, and a directed test whose transcript must match the RTL's |
+| `make test-ram-tiles` | the unit tests with cycle models of the RAM macros in place of the wrappers' flop arrays (about 18 CPU-minutes, so outside `make test`) |
 
 The test command is `make test`. CI (`.ci/run`) runs lint, elab, formal,
 test, coverage and mutants. It runs the tests as `make test TB_COVERAGE=1`,
 which runs the same tests on the coverage builds and leaves their data for
 `make coverage COV_REUSE=1`, so every top-level test runs once. Compiled
 objects are cached with ccache, so a mutant build compiles only what its
-fault changes. CI needs Verilator, slang, Yosys with eqy and SymbiYosys, z3,
+fault changes. The top-level models are compiled at -O2 (8 channels) and
+-O1 (48 channels) and verilated with `--no-sched-zero-delay`, so a `#0`
+reached at run time stops a test with a ZERODLY error. CI needs Verilator, slang, Yosys with eqy and SymbiYosys, z3,
 ccache, and `FLOW_HOME` pointing at the OpenROAD flow with the ASAP7
 platform.
 
@@ -99,10 +103,11 @@ platform.
 | PLL and DLL noise bandwidth at Bn·T = 0.01, 0.2 and 0.5 | within 3% of Bn | PLL 1.001 to 1.003, DLL 1.000 to 1.006 of Bn | `make test-loops-main` |
 | DLL noise bandwidth, early and late half a chip apart | within 3% of Bn | 1.000 to 1.007 of Bn | `make test-loops-dll-spacing` |
 | BOC(1,1) DLL noise bandwidth, early spacing 0.05 and 0.1 chip | within 3% of Bn | 0.999 to 1.014 of Bn | `make test-loops-boc-spacing` |
-| PLL and DLL noise bandwidth with the one-block update lag, 31.875 Hz on 2,046 samples and at 1 ms | within 3% of Bn | PLL 0.995 to 1.002, DLL 1.004 to 1.027 of Bn | `make test-loops-update-lag` |
+| TMBOC DLL noise bandwidth, early spacing 0.025 and 0.05 chip, Bn·T 0.032, 0.2 and 0.5 | within 3% of Bn | 1.000 to 1.011 of Bn | `make test-loops-tmboc-spacing` |
+| PLL and DLL noise bandwidth with the one-block update lag, 31.875 Hz on 2,046 samples and at 1 ms | within 3% of Bn | PLL 0.993 to 1.002, DLL 1.004 to 1.027 of Bn without noise, DLL 1.000 and 1.002 with a 0.01 chip dither | `make test-loops-update-lag` |
 | carrier word after a bandwidth RECFG cut 1 ms into a 20 ms and a 100 ms interval, 51 Hz/s | within the run without the RECFG (0.0081 Hz and 0.0210 Hz) | 0.0024 Hz and 0.0047 Hz | `make test-loops-truncated-swap` |
 | handoff code phase, BPSK, sub-lane offsets | within a quarter chip | 0.136 chip at spc 1, 0.053 chip at spc 2, 0.129 chip across the code wrap (largest) | `make tb-acq_handoff_sweep1`, `make tb-acq_handoff_sweep2`, `make tb-acq_handoff_wrap` |
-| line and branch coverage of the RTL | 90% | 98.3% of lines, 98.1% of branches; 260 of 504 cover-point bins hit, 123 excluded as unable to occur with a reason each | `make coverage` |
+| line and branch coverage of the RTL | 90% | 98.3% of lines, 98.1% of branches; 272 of 504 cover-point bins hit, 123 excluded as unable to occur with a reason each | `make coverage` |
 | search cost a lane, 64 to 128 lanes | at most 600 cells | 554.4 cells ((187,425 - 151,944) / 64) | `make synth-unit UNIT=ppy_search UNIT_LANES=64` and `UNIT_LANES=128` |
 
 The FLL-assisted carrier loop has no target of its own. A 10 Hz PLL with a
@@ -118,25 +123,30 @@ run was not repeated (it takes about 44 CPU-minutes).
 Synthesis with the stock OpenROAD flow, slow corner, synthesized netlist
 with ideal clocks and no wires, at 409.2 MHz (2,444 ps). The top level at
 the layout size, `make synth-unit UNIT=ppy_top UNIT_CHANNELS=8 UNIT_LANES=64`,
-took 25 minutes at 1.2 GB:
+took 44 minutes at 1.1 GB on a loaded machine:
 
 | instance | cells | area (um²) | macros | budget (cells) |
 | --- | --- | --- | --- | --- |
-| u_search | 122,576 | 72,752.2 | 33 | 600 a lane and 60,000 outside the lanes, so 98,400 |
-| u_correlator | 41,171 | 6,786.9 | 14 | 40,000 |
-| u_loops | 38,834 | 6,787.1 | 20 | 40,000 |
-| u_chan_mgr | 27,397 | 4,641.6 | 7 | 30,000 |
+| u_search | 122,747 | 72,771.7 | 33 | 600 a lane and 60,000 outside the lanes, so 98,400 |
+| u_loops | 38,780 | 6,773.4 | 20 | 40,000 |
+| u_correlator | 35,358 | 6,024.9 | 14 | 40,000 |
+| u_chan_mgr | 27,217 | 4,631.9 | 7 | 30,000 |
 | u_host | 23,124 | 5,510.2 | 13 | 25,000 |
-| u_sec_sync | 22,996 | 7,019.0 | 12 | |
+| u_sec_sync | 23,079 | 7,038.7 | 12 | |
 | u_code_mem | 18,597 | 28,107.5 | 38 | |
-| u_ingress | 5,163 | 1,244.2 | 2 | |
-| ppy_top | 299,858 | 132,848.7 | 139 | |
+| u_ingress | 5,237 | 1,251.4 | 2 | |
+| ppy_top | 294,139 | 132,109.7 | 139 | |
 
-The worst setup slack is +542.5 ps with no failing endpoint. The previous
-release gave 398,237 cells and +471.4 ps in the same run. At 554.4 cells a
-lane the search spends 35,482 cells in its lanes and 87,094 outside them.
+The worst setup slack is +481.2 ps with no failing endpoint, on a path
+inside the loops. The run was made on the correlator rework before two
+small later changes, the TMBOC spacing factor in the loops (38,965 cells
+for the unit alone) and the TMBOC spacing check in the channel manager (one
+flop a channel). The previous release gave 299,858 cells and +542.5 ps in
+the same run. At 554.4 cells a lane the search spends 35,482 cells in its
+lanes and 87,265 outside them.
 
-The full size (48 channels, 512 lanes), `make synth`, took 47 minutes at
+The full size (48 channels, 512 lanes), `make synth`, was last run on the
+previous release, before the correlator rework, and took 47 minutes at
 2.4 GB:
 
 | instance | cells | area (um²) | macros |
@@ -151,15 +161,14 @@ The full size (48 channels, 512 lanes), `make synth`, took 47 minutes at
 | u_ingress | 5,396 | 1,269.2 | 2 |
 | ppy_top | 643,789 | 199,623.3 | 128 |
 
-The worst setup slack is +520.1 ps with no failing endpoint. The previous
-release gave 754,714 cells and +468.9 ps.
+The worst setup slack there is +520.1 ps with no failing endpoint.
 
-Units on their own after this release's changes:
+Units on their own:
 
 | unit | size | worst setup slack | cells | make target |
 | --- | --- | --- | --- | --- |
-| ppy_correlator | 8 channels | +907.3 ps | 39,782 | `make synth-unit UNIT=ppy_correlator UNIT_CHANNELS=8 UNIT_LANES=64` |
-| ppy_loops | 8 channels | +601.2 ps | 39,078 | `make synth-unit UNIT=ppy_loops UNIT_CHANNELS=8 UNIT_LANES=64` |
+| ppy_correlator | 8 channels | +907.7 ps | 35,020 | `make synth-unit UNIT=ppy_correlator UNIT_CHANNELS=8 UNIT_LANES=64` |
+| ppy_loops | 8 channels | +536.1 ps | 38,965 | `make synth-unit UNIT=ppy_loops UNIT_CHANNELS=8 UNIT_LANES=64` |
 | ppy_loops | 48 channels | +643.9 ps | 39,024 | `make synth-unit UNIT=ppy_loops` |
 | ppy_host | 8 channels | +923.2 ps | 22,933 | `make synth-unit UNIT=ppy_host UNIT_CHANNELS=8 UNIT_LANES=64` |
 | ppy_chan_mgr | 8 channels | +432.3 ps | 27,661 | `make synth-unit UNIT=ppy_chan_mgr UNIT_CHANNELS=8 UNIT_LANES=64` |
@@ -170,7 +179,8 @@ Units on their own after this release's changes:
 The two search runs are of the lane array as released with the power banks
 in macros, but before the rest of the search was cut down, so the top-level
 figure above is the one for the released search. The 48-channel loops run
-predates a change of one clamp constant.
+and the two channel manager runs predate the TMBOC changes, which add one
+constant to the loops and one flop a channel to the manager.
 
 Two units have been taken through layout, from the same config and SDC,
 each routed with no router DRC violation:
@@ -181,38 +191,62 @@ each routed with no router DRC violation:
 | ppy_sec_sync | 26,643 | +990.6 / +1,364.8 ps | +75.0 / +1.9 ps | 9.4 GB | `make pnr-unit UNIT=ppy_sec_sync` |
 
 The sync unit took 3 hours 5 minutes on a loaded machine, with 4,172 hold
-buffers on its input paths (see `syn/README.rst`).
-`make pnr-unit UNIT=ppy_code_mem` failed twice in clock-tree synthesis, see
-the known issues.
+buffers on its input paths (see `syn/README.rst`). The layouts of the code
+memory, the host and the channel manager stop in clock-tree synthesis, and
+`make pnr` of the whole top stops in floorplanning, see the known issues.
+
+The synthesized top at 8 channels and 64 lanes also runs in Icarus with the
+platform's RVT cell models and our own RAM macro models, with zero delays.
+`make netlist-reset` starts every state at X, releases both resets, and
+checks the 9 control outputs (every AXI valid and ready, and irq) at every
+clock for 500 clocks, and the 13 payload outputs whenever their valid is
+high. No X was found (about 3 minutes, 3.2 GB). `make netlist-test` runs a
+directed test on the same netlist: register writes and reads over
+AXI4-Lite, three command pushes and their acknowledgment records written
+through the AXI4 master, and 12,010 clocks past the first block. Its
+transcript matched the same testbench on the RTL in Verilator line for
+line, clock stamps included (about 30 minutes). Both ran on the netlist of
+the previous release's RTL and run outside CI.
 
 ## Known issues
 
-- Area against the budgets at 8 channels and 64 lanes, from the top-level
-  run above. The search outside its lanes is about 87,000 cells against
-  60,000, after a second attempt that moved its queues, result values, power
-  banks and snapshot halves into RAM macros and shared its adders. The
-  correlator is 41,171 cells in the top-level run against 40,000 (39,782 on
-  its own), after its first rework. The channel manager at 48 channels is
-  92,525 cells in the full-size run, because its per-channel control state
-  is in flops.
-- `make pnr` at 8 channels and 64 lanes was not run, because the design is
-  about 300,000 cells there and these machines route about 30,000 cells an
-  hour and need 18 GB for 60,000. The layout goes unit by unit with
-  `make pnr-unit`, and `ppy_ingress` and `ppy_sec_sync` have been laid out.
-  `make pnr-unit UNIT=ppy_code_mem` failed twice in clock-tree synthesis: the
-  hold repair of its input paths hit the flow's limit of buffers (3,680
-  endpoints, worst -624 ps), and with the limit raised to 60% in a trial
-  flow setting, which is not kept, the 8,803 hold buffers could not be
-  placed. The other units (correlator, loops, channel
-  manager, host and search) have not been laid out.
+- The search outside its lanes is about 87,000 cells at 8 channels and 64
+  lanes against 60,000, after a second attempt that moved its queues, result
+  values, power banks and snapshot halves into RAM macros and shared its
+  adders. Every other budget of that size is met. The channel manager at 48
+  channels is 92,525 cells in the full-size run, because its per-channel
+  control state is in flops.
+- `make pnr` at 8 channels and 64 lanes stopped twice in floorplanning. With
+  the 2 um macro halos of the config, the power grid could not repair a
+  channel between two of the 139 RAM macros (PDN-0179, 38 minutes with
+  synthesis, 1.9 GB). With 10 um halos the macros left no room for the
+  standard cells (MPL-0065, 9 minutes), so the config keeps 2 um. Both runs
+  used the previous release's RTL. At about 300,000 cells the design would
+  in any case take these machines many hours to route.
+- Layout unit by unit (`make pnr-unit`) stops in clock-tree synthesis in
+  three units, each time in the hold repair of paths from input ports that
+  the SDC lets arrive 30 ps after the ideal clock edge while the unit's
+  registers are clocked through the tree several hundred ps later. The
+  code memory failed twice (3,680 endpoints, worst -624 ps; with the buffer
+  limit raised to 60% in a trial flow setting, not kept, 8,803 buffers could
+  not be placed). The host (3,853 endpoints, 6,161 buffers inserted, -153.5
+  ps left) and the channel manager (2,554 endpoints, 6,029 buffers, -143.2
+  ps left) failed once each when the flow's buffer limit was reached. Giving
+  the ports' minimum delays the clock latency of the neighbouring unit would
+  change a constraint and has not been done. The correlator, loops and
+  search have not been laid out.
 - CI does not fit 60 minutes on two cores, and `taskset -c 0,1 bash .ci/run`
-  has not been run. On eight cores shared with a full-size synthesis and a
-  unit layout, the whole run took 74 minutes and 263 CPU-minutes (lint 1,
-  elab 1, formal 3, test with its coverage builds 58, coverage 2 and mutants
-  7 minutes). From pieces measured under load the two-core projection is
-  about 113 minutes, most of it the top-level tests and their coverage
-  builds. The compiler cache brought the mutants from 18 to 7 minutes.
-  Fitting needs fewer top-level CPU-minutes.
+  has not been run. On eight cores with one synthesis beside it, the whole
+  run took 56 minutes and 301 CPU-minutes (lint 70 s, elab 61 s, formal
+  108 s, test with its coverage builds 2,380 s, coverage 166 s, mutants
+  626 s), so two cores would need about two and a half hours. This
+  release's build changes (-O2 and `--no-sched-zero-delay` for the
+  top-level models, an unoptimized 512-lane search model) took about 17%
+  off each top-level test and 12 CPU-minutes off the search targets, but
+  eight new tests added more. A profile of a top-level test puts about half
+  of its time in the RTL, a third in the simulator's scheduler and trigger
+  evaluation, and a tenth in testbench processes that wake on every core
+  clock. Fitting needs shorter top-level runs and fewer mutant CPU-minutes.
 - PLL variance at 25 dB-Hz with a 2 Hz DLL is 1.190 (95% interval 1.157 to
   1.224) and 1.160 (1.139 to 1.182) times the formula against a 15% limit,
   at Doppler rates of 0 and -1 Hz/s (`make pll-variance`, listed as the
@@ -222,54 +256,67 @@ the known issues.
   reaches 14.78 degrees, against 0.08 degrees in the same run without the
   change (`make test-loops-continuity`, the known failure
   `loops_continuity`). This is the transient ρ (T_new² - T_old²) / 12 of a
-  carrier NCO whose frequency is constant over an interval, which the loop
-  arithmetic states. The check against that transient
-  (`make test-loops-transient`) passes. A feed-forward of the term from the
-  rate estimate was not tried.
-- `tb-loop_continuity` uses a 0.1 ms code and three times the bandwidths to
-  fit in CI, and the loop is still pulling in during the run, so it only
-  catches a step above about 41 degrees. The truncated-interval case is
-  tested at unit level only.
-- The DLL spacing factor for BOC channels fits the BOC(1,1) chips. The
-  BOC(6,1) chips of a TMBOC replica change the discriminator slope with the
-  spacing, so the TMBOC code-loop bandwidth is not specified.
-- The DLL at 31.875 Hz on a 2,046-sample interval measures 1.027 to 1.028
-  times Bn (`make test-loops-update-lag`), within 0.3% of the 3% limit,
-  against 1.003 for the same loop in real arithmetic. The cause is not
-  known.
+  carrier NCO whose frequency is constant over an interval, and the check
+  against that transient (`make test-loops-transient`) passes. With a
+  constant frequency over each interval, a loop that holds every dump's mean
+  phase error at zero reverses the start-of-interval deviation at each
+  interval instead of removing it, so no choice of the updates around the
+  change keeps every dump within the run without it. A feed-forward from the
+  rate estimate could at best halve the peak. Removing it needs a frequency
+  rate in the carrier NCO applied every block, which the design does not
+  have.
+- `tb-loop_continuity` starts with the carrier phase aligned and compares
+  the first update after each change with the run without the change.
+  Because the 38 Hz/s rate is still being absorbed during its 18 ms, the
+  margin adds the word's frequency lag and the reference run's spread to
+  the specified transients. From those margins it catches a phase step
+  above 0.18 degrees at the tcoh 1 to 20 change and 1.8 degrees at 20 to
+  100. No step was injected to confirm these figures.
+- TMBOC channels admit only early spacings with 12 × d1 below the samples
+  per chip (d1 = 0 to 3 at 40 samples a chip). Spacings from 1/6 to 1/4 chip
+  have a usable slope but are rejected, so that one σ formula covers every
+  admitted spacing. The TMBOC DLL bandwidth is not measured at Bn·T = 0.01.
+- The noise-free DLL measurement at 31.875 Hz on 2,046 samples reads 1.027
+  to 1.028 of Bn, because its response sits within tens of steps of the DLL
+  quotient's rounding. With a 0.01 chip dither common to both runs the same
+  measurement gives 1.002 and 1.000 (`make test-loops-update-lag`).
 - With FLL assist on, the carrier loop runs above the PLL's Bn: 13.2 Hz at
   1 ms and 16.0 Hz at 20 ms for a 10 Hz PLL with a 5 Hz FLL. The gains do
   not correct for the assist.
-- Every simulation and proof uses the flop model of the two-port RAM
-  wrapper, while the synthesized design puts the loop state, the loops dump
-  FIFO, the host command queue and the search's queues, handoff store and
-  power banks in macros. The macro's read timing and read-during-write
-  behaviour are not exercised against the tiles (design review R5-2).
+- `make test-ram-tiles` (the unit tests on cycle models of the RAM macros)
+  takes about 18 CPU-minutes and is not in `make test`. Only
+  `make test-ram-wrappers` is. The proofs still read the wrappers' flop
+  models. The macro models keep the one-clock read timing but not the
+  macros' delays.
+- The netlist runs are zero-delay, with no SDF and no clock tree. No netlist
+  test starts a search, so the lane array's gated clock is not exercised,
+  and the reset check covers the top's outputs only. The Icarus macro models
+  return the old word on a read and a write of one address, where the
+  wrappers leave it undefined.
 - The model checks command timing against the block schedule to within
   about 3 samples, but only while no OVERFLOW record waits. Near a full ring
   an acknowledgment can wait without bound, and the checks hold from below
   only. The start of the wipe's BUSY window after a sync result keeps a
   one-block margin, because the clock of the result cannot be seen at the
   ports.
-- The random runs now drop records in ring-full stretches
-  (`tb-random_drop1`, `tb-random_drop2`), but no run has yet dropped a SWAP
-  record, so the model's inference of a swap from later generations has not
-  been exercised. The testbench holds command pushes over a drop stretch, so
-  a dropped acknowledgment is never produced and not followed.
-- 121 of the 381 cover-point bins that can occur are not hit: mid- and
-  long-code SYNC with K above 2 or 1 (jobs too long for the suite), a swap
-  at a secondary epoch, including one that truncates an interval, some
-  error statuses (such as `BAD_BANDWIDTH`, `BAD_REF_TIME` and the capture
-  error) and resets during some activities.
-- `tb-random_s2`, which passed before this release, now fails and is listed
-  as a known failure. The model expects the restart swap of a SYNC on
-  channel 4 at sample 137,211, before a TRK of the same channel that starts
-  at block 134, so it expects the TRK's acknowledgment with generation 4.
-  The RTL commits the TRK first, cancels the pending swap and acknowledges
-  generation 3. The model now places commands against the block schedule,
-  and the channel manager's checks now take 39 clocks instead of 4.
-  Whether the model's ordering of an accepted TRK against a pending swap or
-  the RTL's timing is wrong has not been settled.
+- `tb-random_drop3` pushes RECFGs while the record FIFO drops, so their
+  acknowledgments and SWAP records are lost, and the model follows the
+  channel from later acknowledgments and generations. These RECFGs keep the
+  channel's settings, because the model cannot place a swap to its exact
+  epoch when every record around it was dropped, so a settings change
+  inside such a stretch is not checked bit-exactly. A dropped
+  acknowledgment of a TRK, STOP, SYNC or LATCH, or of a RECFG whose outcome
+  depends on timing, leaves that channel unchecked until its next
+  acknowledged TRK or STOP. In this seed only one channel ran during the
+  stretch.
+- The channel manager's unit test expects BUSY for a RECFG committed in the
+  same clock as a sync result, where the specification gives OK. No suite
+  seed reaches that case.
+- 109 of the 381 cover-point bins that can occur are not hit: mid- and
+  long-code SYNC with K above 2 or 1 (jobs too long for the suite), swaps
+  whose epoch falls on a block start, some error statuses (such as
+  `BAD_BANDWIDTH`, `BAD_REF_TIME` and the capture error) and resets during
+  some activities.
 - `make tb-long-sync_l1c_full` (L1C pilot, 1,800-bit secondary code,
   K = 1) has not been run to completion, because the job is 18 s of signal,
   about 50 to 80 hours of simulation. `make tb-long-sync_l5q_real` (168 ms
@@ -280,12 +327,20 @@ the known issues.
   flipped the sign of the refinement once. The sweeps in `make test` run at
   60 dB-Hz with nnc 4. The worked example of the code refinement in the
   microarchitecture is not run as a directed test.
-- The proofs of the record path (depth 22 for order and 12 for payload) and
-  of the sync pool ownership (depth 30) are bounded. The payload check does
-  not reach the read-pointer wrap and the ingress sample check (depth 21)
-  does not reach the slot reuse, and both rest on other proofs. The abc pdr
-  engine gave no result on the record order and the ingress samples within
-  20 and 12 minutes.
+- The record path proofs are bounded. The order check (depth 22) reaches a
+  full record FIFO (step 6), both pointer wraps (steps 8 and 14) and the
+  RING_DONE wrap (step 20). The payload check (depth 15) reaches the full
+  FIFO and both pointer wraps but not the RING_DONE wrap. abc pdr gave no
+  result on the order within 20 minutes.
+- The command queue payload is proved unbounded only on a 4-entry copy of
+  the package. At 16 entries it is bounded at depth 18, which reaches the
+  full queue but no pointer wrap. Its slot-content invariants have no
+  Verilator counterpart, because the host build keeps the queue entries in
+  the macro model.
+- The sync pool check that the engine reads only regions it owns is bounded
+  at depth 30 (`sec_sync_pool:reads`). abc pdr proves the other seven pool
+  properties unbounded but gave no result on this one, and the pool
+  operation FIFO was not seen full within the depth.
 - Mutant M23 (a reset value in the search replica) cannot be seen at the
   search's ports and is caught by a reset-state check of internal signals in
   `test-search`. The proof of M21 covers 8 channels, not 48.
