@@ -145,23 +145,23 @@ flop a channel). The previous release gave 299,858 cells and +542.5 ps in
 the same run. At 554.4 cells a lane the search spends 35,482 cells in its
 lanes and 87,265 outside them.
 
-The full size (48 channels, 512 lanes), `make synth`, was last run on the
-previous release, before the correlator rework, and took 47 minutes at
-2.4 GB:
+The full size (48 channels, 512 lanes), `make synth`, took 52 minutes at
+2.4 GB on the released RTL:
 
 | instance | cells | area (um²) | macros |
 | --- | --- | --- | --- |
-| u_search | 365,378 | 113,020.0 | 39 |
-| u_chan_mgr | 92,525 | 14,042.8 | 7 |
+| u_search | 365,145 | 113,041.7 | 39 |
+| u_chan_mgr | 92,629 | 14,057.2 | 7 |
 | u_sec_sync | 60,301 | 21,309.8 | 4 |
-| u_correlator | 39,577 | 7,759.9 | 10 |
-| u_loops | 39,200 | 8,619.5 | 15 |
+| u_loops | 39,128 | 8,629.3 | 15 |
+| u_correlator | 35,647 | 7,194.6 | 10 |
 | u_host | 22,815 | 5,494.7 | 13 |
-| u_code_mem | 18,597 | 28,107.5 | 38 |
+| u_code_mem | 18,561 | 28,105.0 | 38 |
 | u_ingress | 5,396 | 1,269.2 | 2 |
-| ppy_top | 643,789 | 199,623.3 | 128 |
+| ppy_top | 639,622 | 199,101.5 | 128 |
 
-The worst setup slack there is +520.1 ps with no failing endpoint.
+The worst setup slack is +514.7 ps with no failing endpoint. The previous
+release gave 643,789 cells and +520.1 ps.
 
 Units on their own:
 
