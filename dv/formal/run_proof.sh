@@ -9,12 +9,10 @@ task=${entry#"$file"}
 task=${task#:}
 name=$file${task:+_$task}
 work=$build/$name
-if [[ -n $task ]]; then
-  place=(--prefix "$build/$file")
-else
-  place=(-d "$work")
-fi
-(cd dv/formal && timeout "$timeout_s" sby -f "$file.sby" $task "${place[@]}") >"$build/$name.log" 2>&1
+# Each task gets its own work folder. With --prefix the tasks of one file would
+# share a status database, and two of them started together can remove it
+# under each other.
+(cd dv/formal && timeout "$timeout_s" sby -f "$file.sby" $task -d "$work") >"$build/$name.log" 2>&1
 result=$(awk 'NR == 1 {print $1}' "$work/status" 2>/dev/null)
 mode=$(awk '$1 == "mode" {print $2}' "$work/config.sby" 2>/dev/null)
 depth=$(awk '$1 == "depth" {print $2}' "$work/config.sby" 2>/dev/null)
