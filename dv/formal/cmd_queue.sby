@@ -1,11 +1,12 @@
 # Host command queue: 16 entries, full refuses, commands leave once and in order
 # order: unbounded proof (k-induction) of slots, level, full, empty and IDs
-# payload: bounded check of the popped marker and command ID end to end, depth 18. A full queue
-# first appears at step 18.
+# payload: unbounded proof (k-induction, length 2) of the popped marker and command ID end to
+# end at 16 entries. The followed command's slot, ID and marker and the ID of every held slot,
+# given by its slot number and the next pop's ID, are harness state, so the proof covers every
+# full queue and pointer wrap. The queue entries are mapped to flops for bitwuzla, which closes
+# the step in seconds where yices on the memory ran for minutes.
 # payload_small: unbounded proof (k-induction, length 2) of the same checks on a copy of the
-# package with a 4-entry queue. The followed command's slot, ID and marker and the IDs of the
-# held slots are harness state, so the proof covers every full queue and pointer wrap. At 16
-# entries the induction step ran for more than 4 minutes without an answer.
+# package with a 4-entry queue, with the held slots' IDs chained slot to slot
 # reach: covers of a full queue and of a followed command popped, depth 20
 # reach_small: at 4 entries, covers of a full queue and of the write pointer wrap (both step 6)
 # and of a followed command leaving through the wrapped read pointer (step 8), depth 12
@@ -19,8 +20,8 @@ reach_small
 [options]
 order: mode prove
 order: depth 8
-payload: mode bmc
-payload: depth 18
+payload: mode prove
+payload: depth 2
 payload_small: mode prove
 payload_small: depth 2
 reach: mode cover
@@ -29,15 +30,20 @@ reach_small: mode cover
 reach_small: depth 12
 
 [engines]
-smtbmc yices
+payload: smtbmc bitwuzla
+order: smtbmc yices
+payload_small: smtbmc yices
+reach: smtbmc yices
+reach_small: smtbmc yices
 
 [script]
 order: read_slang -DSYNTHESIS -G CHECK_DATA=0 ppy_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
-payload: read_slang -DSYNTHESIS -G CHECK_DATA=1 ppy_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
+payload: read_slang -DSYNTHESIS -G CHECK_DATA=1 -G CHECK_HELD_IDS=1 ppy_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
 payload_small: read_slang -DSYNTHESIS -G CHECK_DATA=1 -G CHECK_SLOTS=1 cmd_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
 reach: read_slang -DSYNTHESIS -G CHECK_DATA=1 ppy_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
 reach_small: read_slang -DSYNTHESIS -G CHECK_DATA=1 -G COVER_WRAP=1 cmd_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
 prep -top ppy_host_cmd_queue_formal
+payload: memory_map
 
 [files]
 ../../rtl/common/ppy_pkg.sv

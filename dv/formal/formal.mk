@@ -36,7 +36,9 @@ FORMAL_PROOFS := \
   ingress_fifo:reach \
   host_records:order \
   host_records:payload \
+  host_records:payload_ring2 \
   host_records:reach \
+  host_records:reach_ring2 \
   sec_sync_pool:ownership \
   sec_sync_pool:reads \
   sec_sync_pool:reach

@@ -11,9 +11,10 @@
 module ppy_host_cmd_queue_formal
   import ppy_pkg::*;
 #(
-    parameter bit CHECK_DATA  = 1'b0,
+    parameter bit CHECK_DATA = 1'b0,
     parameter bit CHECK_SLOTS = 1'b0,
-    parameter bit COVER_WRAP  = 1'b0
+    parameter bit CHECK_HELD_IDS = 1'b0,
+    parameter bit COVER_WRAP = 1'b0
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -200,12 +201,11 @@ module ppy_host_cmd_queue_formal
   queue_next_id :
   assert property (@(posedge clk) disable iff (!rst_n) u_queue.next_id_q == next_id_q);
 
-  // Induction strengthening on the stored entries. Held slots carry
-  // consecutive IDs from the head on, and only the followed command's slot
-  // carries the marker and its ID. IDs are chained slot to slot, because an
-  // ID written as an offset from the head left the solver stuck on adder
-  // identities. The bounded check at 16 entries leaves them out, because
-  // they made it run more than three times as long.
+  // Induction strengthening on the stored entries of the 4-entry copy. Held
+  // slots carry consecutive IDs from the head on, and only the followed
+  // command's slot carries the marker and its ID. IDs are chained slot to
+  // slot, because an ID written as an offset from the head left the solver
+  // stuck on adder identities.
   localparam int BODY_W = NUM_ARGS * ARG_W + 8;
   localparam int ENTRY_W = CMD_ID_W + BODY_W;
 
@@ -240,6 +240,48 @@ module ppy_host_cmd_queue_formal
           end else begin
             assert (stored_entry[(slot+1)%CMD_QUEUE_DEPTH][ENTRY_W-1:BODY_W] ==
                     stored_entry[slot][ENTRY_W-1:BODY_W] + 1'b1);
+          end
+        end
+      end
+    end
+  end
+
+  // Induction strengthening that closes at 16 entries. The pointers are the
+  // low bits of the push and pop counts, so a held slot's ID is its slot
+  // number under the upper bits of the next pop's ID, plus one past the wrap.
+  // Each slot is checked on its own, because the ID chain above did not
+  // close at 16 entries within minutes.
+  localparam int UPPER_W = CMD_ID_W - PTR_W;
+
+  logic [CMD_ID_W-1:0] stored_id[CMD_QUEUE_DEPTH];
+  logic [CMD_ID_W-1:0] expected_id[CMD_QUEUE_DEPTH];
+  logic [UPPER_W-1:0] pop_upper;
+  logic [UPPER_W-1:0] pop_upper_next;
+
+  assign pop_upper = pop_id_q[CMD_ID_W-1:PTR_W];
+  assign pop_upper_next = pop_upper + 1'b1;
+
+  always_comb begin
+    for (int slot = 0; slot < CMD_QUEUE_DEPTH; slot++) begin
+      stored_id[slot] = stored_entry[slot][ENTRY_W-1:BODY_W];
+      expected_id[slot] = {
+        PTR_W'(slot) < u_queue.head_q ? pop_upper_next : pop_upper, PTR_W'(slot)
+      };
+    end
+  end
+
+  always_comb begin
+    if (CHECK_HELD_IDS && rst_n) begin
+      assert (next_id_q == pop_id_q + CMD_ID_W'(count_q));
+      assert (u_queue.tail_q == PTR_W'(next_id_q));
+      assert (u_queue.head_q == PTR_W'(pop_id_q));
+      for (int slot = 0; slot < CMD_QUEUE_DEPTH; slot++) begin
+        if (slot_held[slot]) begin
+          assert (stored_entry[slot][BODY_W-1:0] ==
+                  BODY_W'(tracking_q && PTR_W'(slot) == tracked_slot_q));
+          assert (stored_id[slot] == expected_id[slot]);
+          if (tracking_q && PTR_W'(slot) == tracked_slot_q) begin
+            assert (stored_id[slot] == tracked_id_q);
           end
         end
       end

@@ -2,20 +2,22 @@
 //
 // Two sources offer free records and hold them until taken, and a free AXI
 // slave answers each burst once its last beat has gone, in order, with any
-// response. The ring has four slots at a fixed base, and firmware's read
-// pointer never passes RING_DONE. One stored record, picked at a free time,
-// must come out as the burst whose count equals its sequence number, so every
-// record leaves once and in order, with nothing lost or repeated between the
-// FIFO and the bus. The beats sit in separate banks at one address, so in the
-// bounded check one beat, picked at a free index, carries free data and the
-// others are zero. Every RING_DONE step is matched to the OKAY response of
-// the burst at that ring slot. The formal target builds a copy of the
-// package with a 2-deep record FIFO and 2-beat bursts, so a full FIFO and
-// both pointer wraps fall inside the bounded depth.
+// response. The ring has four slots (two with RING_SIZE_LOG2 = 1) at a fixed
+// base, and firmware's read pointer never passes RING_DONE. One stored
+// record, picked at a free time, must come out as the burst whose count
+// equals its sequence number, so every record leaves once and in order, with
+// nothing lost or repeated between the FIFO and the bus. The beats sit in
+// separate banks at one address, so in the bounded check one beat, picked at
+// a free index, carries free data and the others are zero. Every RING_DONE
+// step is matched to the OKAY response of the burst at that ring slot. The
+// formal target builds a copy of the package with a 2-deep record FIFO and
+// 2-beat bursts, so a full FIFO and both pointer wraps fall inside the
+// bounded depth.
 module ppy_host_records_formal
   import ppy_pkg::*;
 #(
-    parameter bit CHECK_DATA = 1'b0
+    parameter bit CHECK_DATA = 1'b0,
+    parameter int RING_SIZE_LOG2 = 2
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -209,7 +211,7 @@ module ppy_host_records_formal
       assume (size_log2 == size_log2_q);
       assume (pick_beat == pick_beat_q);
     end
-    assume (size_log2 == 5'd2);
+    assume (size_log2 == 5'(RING_SIZE_LOG2));
     if (CHECK_DATA) begin
       for (int source = 0; source < NUM_SOURCES; source++) begin
         for (int beat = 0; beat < RECORD_W / AXI_DATA_W; beat++) begin

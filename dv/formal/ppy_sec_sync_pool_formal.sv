@@ -11,7 +11,8 @@ module ppy_sec_sync_pool_formal
   import ppy_pkg::*;
 #(
     parameter int NUM_CHANNELS = 4,
-    parameter bit CHECK_ENGINE_READ = 1'b1
+    parameter bit CHECK_ENGINE_READ = 1'b1,
+    parameter bit ASSUME_OWNERSHIP = 1'b0
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -136,9 +137,68 @@ module ppy_sec_sync_pool_formal
   end
 
   // Own regions: a write below LONG_BASE lands in the writer's own region
-  sync_pool_write_own_region :
-  assert property (@(posedge clk) !rst_n || !write || write_spare ||
-      write_addr[POOL_ADDR_W-1:REGION_W] == (POOL_ADDR_W - REGION_W)'(writer));
+  logic own_region_write;
+
+  assign own_region_write = !rst_n || !write || write_spare ||
+      write_addr[POOL_ADDR_W-1:REGION_W] == (POOL_ADDR_W - REGION_W)'(writer);
+
+  // Spare regions: one live long job at most, and it is the holder
+  logic [NUM_CHANNELS-1:0] one_holder;
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_holder
+    assign one_holder[channel] = !rst_n || !live_long_q[channel] ||
+        (u_sync.long_busy_q && u_sync.long_channel_q == channel_t'(channel));
+  end
+
+  // Held only by a live long job, so completion, STOP and TRK all free them
+  logic held_by_live_job;
+  logic freed_on_cancel;
+
+  assign held_by_live_job = !rst_n || !u_sync.long_busy_q ||
+      (u_sync.long_channel_q < channel_t'(NUM_CHANNELS) &&
+       live_long_q[INDEX_W'(u_sync.long_channel_q)]);
+  assign freed_on_cancel = !rst_n || !holder_cancelled_q || !u_sync.long_busy_q;
+
+  // Writes of a replaced spare job land before the holder's first write
+  logic stale_writes_first;
+  logic no_prompt_loss;
+
+  assign stale_writes_first = !rst_n || !write || !write_spare || holder_writes ||
+      !u_sync.long_busy_q || !holder_wrote_q;
+  assign no_prompt_loss = !rst_n || !u_sync.fifo_push || !u_sync.fifo_full;
+
+  // The reads proof takes these properties as given. The ownership proof
+  // shows them unbounded with abc pdr, and k-induction does not close on them.
+  if (ASSUME_OWNERSHIP) begin : g_ownership_given
+    assume property (@(posedge clk) own_region_write);
+    for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
+      assume property (@(posedge clk) one_holder[channel]);
+    end
+    assume property (@(posedge clk) held_by_live_job);
+    assume property (@(posedge clk) freed_on_cancel);
+    assume property (@(posedge clk) stale_writes_first);
+    assume property (@(posedge clk) no_prompt_loss);
+  end else begin : g_ownership
+    sync_pool_write_own_region :
+    assert property (@(posedge clk) own_region_write);
+
+    for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
+      sync_spare_one_holder :
+      assert property (@(posedge clk) one_holder[channel]);
+    end
+
+    sync_spare_held_by_live_job :
+    assert property (@(posedge clk) held_by_live_job);
+
+    sync_spare_freed_on_cancel :
+    assert property (@(posedge clk) freed_on_cancel);
+
+    sync_spare_stale_writes_first :
+    assert property (@(posedge clk) stale_writes_first);
+
+    sync_pool_no_prompt_loss :
+    assert property (@(posedge clk) no_prompt_loss);
+  end
 
   // The engine reads its own region, or the spare regions while it holds them
   sync_pool_read_owned :
@@ -148,29 +208,57 @@ module ppy_sec_sync_pool_formal
       (read_addr >= LONG_BASE && u_sync.long_busy_q &&
        u_sync.long_channel_q == u_sync.engine_channel));
 
-  // Spare regions: one live long job at most, and it is the holder
-  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
-    sync_spare_one_holder :
-    assert property (@(posedge clk) !rst_n || !live_long_q[channel] ||
+  // Induction strengthening of the read check. The engine runs a job in
+  // JOB_CORR from its own base and length, and reads below the length until
+  // its last MAC. A live long job holds the spare regions, and a short one
+  // fits its region.
+  localparam logic [1:0] JOB_IDLE = 2'd0;
+  localparam logic [1:0] JOB_CORR = 2'd3;
+
+  logic [INDEX_W-1:0] engine_index;
+  logic               engine_busy;
+
+  assign engine_index = INDEX_W'(u_sync.engine_channel);
+  assign engine_busy  = CHECK_ENGINE_READ && rst_n && u_sync.engine_busy;
+
+  sync_engine_channel_range :
+  assert property (@(posedge clk) !engine_busy || u_sync.engine_channel < channel_t'(NUM_CHANNELS));
+
+  sync_engine_job_running :
+  assert property (@(posedge clk) !engine_busy || u_sync.job_state_q[engine_index] == JOB_CORR);
+
+  sync_engine_base :
+  assert property (@(posedge clk) !engine_busy ||
+      u_sync.u_engine.base_q == (u_sync.job_long_q[engine_index] ? LONG_BASE :
+      POOL_ADDR_W'(engine_index) * POOL_ADDR_W'(REGION_ENTRIES)));
+
+  sync_engine_length :
+  assert property (@(posedge clk) !engine_busy ||
+      u_sync.u_engine.len_q == u_sync.job_len_q[engine_index]);
+
+  sync_engine_entry :
+  assert property (@(posedge clk) !engine_busy ||
+      u_sync.u_engine.entry_q < u_sync.u_engine.len_q ||
+      (u_sync.u_engine.macs_done_q && u_sync.u_engine.entry_q == u_sync.u_engine.len_q));
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_job
+    logic live;
+
+    assign live = CHECK_ENGINE_READ && rst_n && u_sync.job_state_q[channel] != JOB_IDLE;
+
+    sync_job_long_holds_spare :
+    assert property (@(posedge clk) !live || !u_sync.job_long_q[channel] ||
         (u_sync.long_busy_q && u_sync.long_channel_q == channel_t'(channel)));
+
+    sync_job_short_fits_region :
+    assert property (@(posedge clk) !live || u_sync.job_long_q[channel] ||
+        u_sync.job_len_q[channel] <= SEC_LEN_W'(REGION_ENTRIES));
+
+    sync_job_length_range :
+    assert property (@(posedge clk) !live ||
+        (u_sync.job_len_q[channel] >= SEC_LEN_W'(2) &&
+         u_sync.job_len_q[channel] <= SEC_LEN_W'(MAX_SEC_LEN)));
   end
-
-  // Held only by a live long job, so completion, STOP and TRK all free them
-  sync_spare_held_by_live_job :
-  assert property (@(posedge clk) !rst_n || !u_sync.long_busy_q ||
-      (u_sync.long_channel_q < channel_t'(NUM_CHANNELS) &&
-       live_long_q[INDEX_W'(u_sync.long_channel_q)]));
-
-  sync_spare_freed_on_cancel :
-  assert property (@(posedge clk) !rst_n || !holder_cancelled_q || !u_sync.long_busy_q);
-
-  // Writes of a replaced spare job land before the holder's first write
-  sync_spare_stale_writes_first :
-  assert property (@(posedge clk) !rst_n || !write || !write_spare || holder_writes ||
-      !u_sync.long_busy_q || !holder_wrote_q);
-
-  sync_pool_no_prompt_loss :
-  assert property (@(posedge clk) !rst_n || !u_sync.fifo_push || !u_sync.fifo_full);
 
   // Reachability
   logic stale_seen_q;

@@ -3,9 +3,10 @@
 # ownership: unbounded proof (PDR) of region ownership of the writes, the spare-region holder,
 # its release on completion and cancel, and no prompt loss. The engine's reads are left out,
 # because neither PDR (20 minutes) nor k-induction with these assertions closes on them.
-# reads: bounded check of every property above and of the engine reading only regions it owns,
-# depth 30, past every cover. The operation FIFO was not seen full within the depth, because
-# prompts come at least three clocks apart.
+# reads: unbounded proof (k-induction, length 2) that the engine reads only regions it owns,
+# long jobs included. The seven properties of the ownership task are taken as assumptions here,
+# which is sound because that task proves them on the same design and environment. The engine's
+# channel, base, length and entry are tied to the job table, and every live job to its region.
 # reach: covers of a new holder writing after writes left by a cancelled job (step 9), of the
 # pool operation FIFO's write pointer (step 11) and read pointer (step 12) back at the first
 # slot, and of the engine reading a finished short job (step 28), depth 30
@@ -16,8 +17,8 @@ reach
 
 [options]
 ownership: mode prove
-reads: mode bmc
-reads: depth 30
+reads: mode prove
+reads: depth 2
 reach: mode cover
 reach: depth 30
 
@@ -28,7 +29,7 @@ reach: smtbmc yices
 
 [script]
 ownership: read_slang -DSYNTHESIS -G NUM_CHANNELS=2 -G CHECK_ENGINE_READ=0 ppy_pkg.sv ppy_ram_stub.sv ppy_sec_sync_code.sv ppy_sec_sync_engine.sv ppy_sec_sync.sv ppy_sec_sync_pool_formal.sv --top ppy_sec_sync_pool_formal
-reads: read_slang -DSYNTHESIS -G NUM_CHANNELS=2 ppy_pkg.sv ppy_ram_stub.sv ppy_sec_sync_code.sv ppy_sec_sync_engine.sv ppy_sec_sync.sv ppy_sec_sync_pool_formal.sv --top ppy_sec_sync_pool_formal
+reads: read_slang -DSYNTHESIS -G NUM_CHANNELS=2 -G ASSUME_OWNERSHIP=1 ppy_pkg.sv ppy_ram_stub.sv ppy_sec_sync_code.sv ppy_sec_sync_engine.sv ppy_sec_sync.sv ppy_sec_sync_pool_formal.sv --top ppy_sec_sync_pool_formal
 reach: read_slang -DSYNTHESIS -G NUM_CHANNELS=2 ppy_pkg.sv ppy_ram_stub.sv ppy_sec_sync_code.sv ppy_sec_sync_engine.sv ppy_sec_sync.sv ppy_sec_sync_pool_formal.sv --top ppy_sec_sync_pool_formal
 prep -top ppy_sec_sync_pool_formal
 setundef -undriven -anyseq

@@ -16,14 +16,20 @@ module ppy_host_cmd_queue_checker
     input logic                           queue_dispatch_empty,
     input logic [         7:0]            queue_dispatch_opcode,
     input logic [NUM_ARGS-1:0][ARG_W-1:0] queue_dispatch_args,
-    input logic [CMD_ID_W-1:0]            queue_dispatch_cmd_id
+    input logic [CMD_ID_W-1:0]            queue_dispatch_cmd_id,
+
+    // Queue pointers
+    input logic [$clog2(CMD_QUEUE_DEPTH)-1:0] tail_q,
+    input logic [$clog2(CMD_QUEUE_DEPTH)-1:0] head_q
 );
 
   localparam int ENTRY_W = CMD_ID_W + NUM_ARGS * ARG_W + 8;
+  localparam int PTR_W = $clog2(CMD_QUEUE_DEPTH);
 
   // Reference queue with its own command IDs
   logic [ ENTRY_W-1:0] model       [$];
   logic [CMD_ID_W-1:0] next_id_q;
+  logic [CMD_ID_W-1:0] pop_id_q;
   logic [ ENTRY_W-1:0] expected_q;
   logic                check_q;
   int                  model_count;
@@ -32,11 +38,15 @@ module ppy_host_cmd_queue_checker
     if (!core_rst_n) begin
       model.delete();
       next_id_q  <= '0;
+      pop_id_q   <= '0;
       expected_q <= '0;
       check_q    <= 1'b0;
     end else begin
       check_q <= dispatch_queue_pop && model.size() != 0;
-      if (dispatch_queue_pop && model.size() != 0) expected_q <= model.pop_front();
+      if (dispatch_queue_pop && model.size() != 0) begin
+        expected_q <= model.pop_front();
+        pop_id_q   <= pop_id_q + 1'b1;
+      end
       if (regs_queue_push) begin
         model.push_back({next_id_q, regs_queue_args, regs_queue_opcode});
         next_id_q <= next_id_q + 1'b1;
@@ -71,6 +81,16 @@ module ppy_host_cmd_queue_checker
       regs_queue_push
   ) |-> queue_regs_last_id == next_id_q - 1'b1)
   else $error("command queue last ID wrong");
+
+  // Pointers are the low bits of the push and pop counts, so a held slot's
+  // command ID has its slot number as low bits
+  a_queue_tail_at_push_count :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) tail_q == PTR_W'(next_id_q))
+  else $error("command queue write pointer %0d after %0d pushes", tail_q, next_id_q);
+
+  a_queue_head_at_pop_count :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) head_q == PTR_W'(pop_id_q))
+  else $error("command queue read pointer %0d after %0d pops", head_q, pop_id_q);
 
 endmodule
 

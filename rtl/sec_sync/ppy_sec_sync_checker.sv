@@ -39,7 +39,17 @@ module ppy_sec_sync_checker
     input logic     [CHANNEL_INDEX_W-1:0] op_complete_channel,
     input logic     [    POOL_ADDR_W-1:0] pool_addr,
     input logic     [    POOL_ADDR_W-1:0] engine_pool_addr,
-    input channel_t                       engine_channel
+    input channel_t                       engine_channel,
+
+    // Job table and engine state
+    input logic                      engine_busy,
+    input logic [2*NUM_CHANNELS-1:0] job_states,
+    input logic                      job_long_q        [NUM_CHANNELS],
+    input logic [     SEC_LEN_W-1:0] job_len_q         [NUM_CHANNELS],
+    input logic [   POOL_ADDR_W-1:0] engine_base_q,
+    input logic [     SEC_LEN_W-1:0] engine_len_q,
+    input logic [     SEC_LEN_W-1:0] engine_entry_q,
+    input logic                      engine_macs_done_q
 );
 
   logic in_reset_q;
@@ -143,6 +153,62 @@ module ppy_sec_sync_checker
       (engine_pool_addr < LONG_BASE && engine_pool_addr[POOL_ADDR_W-1:REGION_W] ==
        (POOL_ADDR_W - REGION_W)'(engine_channel)) ||
       (engine_pool_addr >= LONG_BASE && long_busy_q && long_channel_q == engine_channel));
+
+  // The engine runs a job in JOB_CORR from its own base and length, and
+  // reads below the length until its last MAC. A live long job holds the
+  // spare regions, and a short one fits its region.
+  localparam logic [1:0] JOB_IDLE = 2'd0;
+  localparam logic [1:0] JOB_CORR = 2'd3;
+
+  logic [CHANNEL_INDEX_W-1:0] engine_index;
+  logic [                1:0] job_state_q  [NUM_CHANNELS];
+
+  assign engine_index = CHANNEL_INDEX_W'(engine_channel);
+
+  // The job states arrive streamed, channel 0 in the top bits, because the
+  // checker cannot name the job table's own state type
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_state
+    assign job_state_q[channel] = job_states[2*(NUM_CHANNELS-1-channel)+:2];
+  end
+
+  a_engine_channel_range :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      engine_busy |-> engine_channel < channel_t'(NUM_CHANNELS));
+
+  a_engine_job_running :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      engine_busy |-> job_state_q[engine_index] == JOB_CORR);
+
+  a_engine_base :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      engine_busy |-> engine_base_q == (job_long_q[engine_index] ? LONG_BASE :
+      POOL_ADDR_W'(engine_index) * POOL_ADDR_W'(128)));
+
+  a_engine_length :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      engine_busy |-> engine_len_q == job_len_q[engine_index]);
+
+  a_engine_entry :
+  assert property (@(posedge core_clk) disable iff (in_reset_q)
+      engine_busy |-> engine_entry_q < engine_len_q ||
+      (engine_macs_done_q && engine_entry_q == engine_len_q));
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_job
+    a_job_long_holds_spare :
+    assert property (@(posedge core_clk) disable iff (in_reset_q)
+        job_state_q[channel] != JOB_IDLE && job_long_q[channel]
+        |-> long_busy_q && long_channel_q == channel_t'(channel));
+
+    a_job_short_fits_region :
+    assert property (@(posedge core_clk) disable iff (in_reset_q)
+        job_state_q[channel] != JOB_IDLE && !job_long_q[channel]
+        |-> job_len_q[channel] <= SEC_LEN_W'(128));
+
+    a_job_length_range :
+    assert property (@(posedge core_clk) disable iff (in_reset_q)
+        job_state_q[channel] != JOB_IDLE
+        |-> job_len_q[channel] >= SEC_LEN_W'(2) && job_len_q[channel] <= SEC_LEN_W'(MAX_SEC_LEN));
+  end
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
     a_spare_one_holder :
