@@ -1166,7 +1166,11 @@ a pool operation always finds room in the FIFO, the engine only reads the
 pool when accumulation leaves the port free, the length of a job is 2 to
 1,800 and K is not 0, a second long job is not accepted while the spare
 regions are busy, results, records and code requests hold until taken, and
-code reads stay inside the secondary table.
+code reads stay inside the secondary table. It also ties the engine to the
+job table: while the engine runs, its job is in ``JOB_CORR``, its base and
+length are that job's, and its entry index stays below the length until the
+last MAC. Every live long job holds the spare regions, and every live short
+job fits its own region.
 
 ``make test-sec-sync`` runs bit-exact random jobs on two seeds, the corner
 cases (tied peaks at delays 0 and Ns - 1 among them) and a reduced set of

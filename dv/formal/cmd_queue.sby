@@ -4,7 +4,7 @@
 # end at 16 entries. The followed command's slot, ID and marker and the ID of every held slot,
 # given by its slot number and the next pop's ID, are harness state, so the proof covers every
 # full queue and pointer wrap. The queue entries are mapped to flops for bitwuzla, which closes
-# the step in seconds where yices on the memory ran for minutes.
+# the step in seconds where yices on the memory ran for minutes. payload_small does the same.
 # payload_small: unbounded proof (k-induction, length 2) of the same checks on a copy of the
 # package with a 4-entry queue, with the held slots' IDs chained slot to slot
 # reach: covers of a full queue and of a followed command popped, depth 20
@@ -32,7 +32,7 @@ reach_small: depth 12
 [engines]
 payload: smtbmc bitwuzla
 order: smtbmc yices
-payload_small: smtbmc yices
+payload_small: smtbmc bitwuzla
 reach: smtbmc yices
 reach_small: smtbmc yices
 
@@ -44,6 +44,7 @@ reach: read_slang -DSYNTHESIS -G CHECK_DATA=1 ppy_pkg.sv ppy_ram_1r1w.sv ppy_hos
 reach_small: read_slang -DSYNTHESIS -G CHECK_DATA=1 -G COVER_WRAP=1 cmd_pkg.sv ppy_ram_1r1w.sv ppy_host_cmd_queue.sv ppy_host_cmd_queue_formal.sv --top ppy_host_cmd_queue_formal
 prep -top ppy_host_cmd_queue_formal
 payload: memory_map
+payload_small: memory_map
 
 [files]
 ../../rtl/common/ppy_pkg.sv

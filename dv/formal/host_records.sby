@@ -8,7 +8,9 @@
 # after 2^32 records, so they are not invariants.
 # payload: bounded check of one followed record, beat by beat, depth 15, past the full FIFO and
 # both pointer wraps (step 14). The RING_DONE wrap (step 20) is out of its reach, because the
-# solver time doubles with every step there.
+# solver time doubles with every step there. It stays bounded for the same reason as the order
+# check: the followed record's check fires again when the 32-bit burst count comes back to its
+# sequence number, 2^32 records later, on another record.
 # payload_ring2: the payload check with a 2-slot ring, depth 15, where RING_DONE wraps at step
 # 14, after the full FIFO (step 6) and the write pointer wrap (step 8). The read pointer wraps at
 # step 17 there, so the two payload tasks together reach every wrap.
