@@ -2,10 +2,11 @@
 #
 # The top-level suite runs on the coverage builds of tb.mk (TB_COVERAGE=1).
 # With COV_REUSE=1 the target takes the results and data that a preceding
-# `make test TB_COVERAGE=1` left, instead of running the top-level tests a
-# second time. The search and secondary sync unit tests are added because the
-# top-level suite does not exercise those units fully yet, and their data
-# counts only for the files of those two units.
+# `make test TB_COVERAGE=1` left, instead of running the tests a second time.
+# The search and secondary sync unit tests are added because the top-level
+# suite does not exercise those units fully yet, and their data counts only
+# for the files of those two units. With TB_COVERAGE=1 the suite's search and
+# sec_sync entries run on the two unit builds below and leave that data.
 
 COV_BUILD := $(BUILD)/coverage
 COV_JOBS ?= 2
@@ -24,7 +25,8 @@ COV_RTL_DEPS := $(wildcard $(RTL)/*/*.sv $(RTL)/*/*.f)
 # $(1) build directory, $(2) top module, $(3) other flags and sources
 define cov_build
 	@mkdir -p $(1)
-	$(VERILATOR) $(COV_VFLAGS) --top-module $(2) -Mdir $(1)/obj -o ../V$(2) $(3) \
+	$(VERILATOR) $(COV_VFLAGS) $(if $(COV_CXX_OPT_$(notdir $(1))),-MAKEFLAGS "$(COV_CXX_OPT_$(notdir $(1)))") \
+	  --top-module $(2) -Mdir $(1)/obj -o ../V$(2) $(3) \
 	  > $(1)/build.log 2>&1 || { tail -n 40 $(1)/build.log; exit 1; }
 endef
 

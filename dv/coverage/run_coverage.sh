@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # Runs the top-level tests and the search and sync unit tests on the coverage
 # builds, merges their data and prints the RTL coverage report. With
-# COV_REUSE=1 the top-level results and data of make test TB_COVERAGE=1 are
-# taken instead of running those tests again.
+# COV_REUSE=1 the results and data of make test TB_COVERAGE=1, top-level and
+# unit alike, are taken instead of running those tests again.
 set -u
 cases=$1
 build=${COV_BUILD:?}
@@ -14,29 +14,32 @@ data=$build/data
 logs=$build/logs
 rm -rf "$logs"
 mkdir -p "$data" "$logs"
-if [[ $reuse == 1 ]]; then
-  rm -f "$data"/search.dat "$data"/sec_sync_*.dat
-else
-  rm -f "$data"/*.dat
-fi
+[[ $reuse == 1 ]] || rm -f "$data"/*.dat
+
+# Unit runs and the suite entry that makes each of them with TB_COVERAGE=1
+unit_runs="search:search sec_sync_random_seed1:sec_sync sec_sync_random_seed2:sec_sync sec_sync_corners:sec_sync"
 
 # One line a run: name, then the command
 {
-  [[ $reuse == 1 ]] || awk '!/^#/ && NF {
-    printf "tb-%s %s/%s/Vppy_tb_top +seed=%s +verilator+seed+%s +verilator+rand+reset+2", $1, build, $2, $3, $3
-    for (k = 4; k <= NF; k++) printf " %s", $k
-    printf "\n"
-  }' build="$build" "$cases"
-  echo "search $build/search/Vtb_search +verilator+rand+reset+2 +verilator+seed+1 +dir=$build/search"
-  for seed in 1 2; do
-    echo "sec_sync_random_seed$seed $build/sec_sync/Vtb_sec_sync +verilator+rand+reset+2 +verilator+seed+$seed +test=random +rounds=20"
-  done
-  echo "sec_sync_corners $build/sec_sync/Vtb_sec_sync +verilator+rand+reset+2 +verilator+seed+3 +test=corners"
+  if [[ $reuse != 1 ]]; then
+    awk '!/^#/ && NF {
+      printf "tb-%s %s/%s/Vppy_tb_top +seed=%s +verilator+seed+%s +verilator+rand+reset+2", $1, build, $2, $3, $3
+      for (k = 4; k <= NF; k++) printf " %s", $k
+      printf "\n"
+    }' build="$build" "$cases"
+    echo "search $build/search/Vtb_search +verilator+rand+reset+2 +verilator+seed+1 +dir=$build/search"
+    for seed in 1 2; do
+      echo "sec_sync_random_seed$seed $build/sec_sync/Vtb_sec_sync +verilator+rand+reset+2 +verilator+seed+$seed +test=random +rounds=20"
+    done
+    echo "sec_sync_corners $build/sec_sync/Vtb_sec_sync +verilator+rand+reset+2 +verilator+seed+3 +test=corners"
+  fi
 } >"$build/runs.txt"
 
 # The search unit test reads its stimulus and expected results from the reference
-python3 dv/unit/search/search_ref.py gen "$build/search" 64 >"$logs/search_ref_gen.log" 2>&1 ||
-  { echo "coverage: search reference generation failed"; exit 1; }
+if [[ $reuse != 1 ]]; then
+  python3 dv/unit/search/search_ref.py gen "$build/search" 64 >"$logs/search_ref_gen.log" 2>&1 ||
+    { echo "coverage: search reference generation failed"; exit 1; }
+fi
 
 # The search testbench prints no count of its own, so its log is checked
 # against the reference, which prints the count.
@@ -61,14 +64,18 @@ export -f run_one
 search_dir=$build/search
 export data logs search_dir
 
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$build/runs.txt"
+xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$build/runs.txt"
 
-# Top-level runs taken from make test TB_COVERAGE=1
+# Runs taken from make test TB_COVERAGE=1. A unit run takes the status of its suite entry,
+# which passes only when every run in it passes.
 if [[ $reuse == 1 ]]; then
-  awk '!/^#/ && NF {print "tb-" $1}' "$cases" >"$build/reused.txt"
-  while read -r name; do
-    cp "$results/$name.status" "$logs/$name.status" 2>/dev/null || echo fail >"$logs/$name.status"
-    ln -sf "$(realpath "$results/$name.log" 2>/dev/null || echo missing)" "$logs/$name.log"
+  {
+    awk '!/^#/ && NF {print "tb-" $1, "tb-" $1}' "$cases"
+    for run in $unit_runs; do echo "${run%%:*} ${run#*:}"; done
+  } >"$build/reused.txt"
+  while read -r name entry; do
+    cp "$results/$entry.status" "$logs/$name.status" 2>/dev/null || echo fail >"$logs/$name.status"
+    ln -sf "$(realpath "$results/$entry.log" 2>/dev/null || echo missing)" "$logs/$name.log"
   done <"$build/reused.txt"
   cat "$build/reused.txt" "$build/runs.txt" >"$build/all_runs.txt"
 else

@@ -3,10 +3,24 @@ UNIT_VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assi
 	-O2 -j $(JOBS) --build-jobs $(JOBS) --timescale 1ps/1ps
 RUN_FLAGS := +verilator+rand+reset+2
 
-# Verilates one unit testbench: $(1) name, $(2) top module, $(3) sources
+# The NumPy checks run one thread each. OpenBLAS otherwise starts a thread per core for
+# every small solve, which about doubles their CPU time and gives the same figures.
+export OPENBLAS_NUM_THREADS := 1
+
+# The models below run for a second or two, so their C++ is built without optimization, which
+# halves the build. The longer runs keep Verilator's default.
+UNIT_CXX_O0 := OPT_FAST=-O0 OPT_GLOBAL=-O0
+UNIT_CXX_OPT_ingress := $(UNIT_CXX_O0)
+UNIT_CXX_OPT_host := $(UNIT_CXX_O0)
+UNIT_CXX_OPT_code_mem := $(UNIT_CXX_O0)
+UNIT_CXX_OPT_ram_wrappers := $(UNIT_CXX_O0)
+
+# Verilates one unit testbench: $(1) name, $(2) top module, $(3) sources. UNIT_CXX_OPT_<name>
+# sets the C++ optimization of that model where its default does not pay for itself.
 define unit_build
 	@mkdir -p $(BUILD)/unit/$(1)
-	@$(VERILATOR) $(UNIT_VFLAGS) --top-module $(2) -Mdir $(BUILD)/unit/$(1) $(3) \
+	@$(VERILATOR) $(UNIT_VFLAGS) $(if $(UNIT_CXX_OPT_$(1)),-MAKEFLAGS "$(UNIT_CXX_OPT_$(1))") \
+	  --top-module $(2) -Mdir $(BUILD)/unit/$(1) $(3) \
 	  >$(BUILD)/unit/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/unit/$(1)/build.log; false; }
 endef
 

@@ -18,15 +18,30 @@ define search_build
 	python3 dv/unit/search/search_ref.py $(2) $(SEARCH_BUILD)/lanes$(1) $(1)
 endef
 
+# With TB_COVERAGE=1 the 64-lane test runs on the coverage build of coverage.mk and leaves
+# its data where make coverage COV_REUSE=1 takes it, so that step neither builds nor runs it.
+ifeq ($(TB_COVERAGE),1)
+SEARCH_64_DIR := $(BUILD)/coverage/search
+SEARCH_64_SIM := $(SEARCH_64_DIR)/Vtb_search
+SEARCH_64_DATA := $(BUILD)/coverage/data/search.dat
+
+test-search-build: $(SEARCH_64_SIM)
+	python3 dv/unit/search/search_ref.py gen $(SEARCH_64_DIR) 64
+else
+SEARCH_64_DIR := $(SEARCH_BUILD)/lanes64
+SEARCH_64_SIM := $(SEARCH_64_DIR)/obj/Vtb_search
+
 test-search-build:
 	$(call search_build,64,gen)
+endif
 
 # A crash, a time-out or a missing log counts as a failure in the check step.
 test-search: test-search-build
-	rm -f $(SEARCH_BUILD)/lanes64/log.txt
-	timeout 300 $(SEARCH_BUILD)/lanes64/obj/Vtb_search $(RUN_FLAGS) +verilator+seed+1 \
-	  +dir=$(SEARCH_BUILD)/lanes64 || true
-	python3 dv/unit/search/search_ref.py check $(SEARCH_BUILD)/lanes64
+	rm -f $(SEARCH_64_DIR)/log.txt $(SEARCH_64_DATA)
+	$(if $(SEARCH_64_DATA),mkdir -p $(dir $(SEARCH_64_DATA)))
+	timeout 300 $(SEARCH_64_SIM) $(RUN_FLAGS) +verilator+seed+1 +dir=$(SEARCH_64_DIR) \
+	  $(if $(SEARCH_64_DATA),+verilator+coverage+file+$(SEARCH_64_DATA)) || true
+	python3 dv/unit/search/search_ref.py check $(SEARCH_64_DIR)
 
 search-targets:
 	$(call search_build,512,gen-targets)

@@ -69,7 +69,7 @@ def write_stimulus(path, k, trials):
             stimulus.write("\n")
 
 
-def run_point(point, simulator, work):
+def run_point(point, simulator, work, coverage):
     cn0, k, length, count = point
     name = f"cn{cn0}_k{k}_n{length}"
     trials = make_trials(cn0, k, length, count)
@@ -79,6 +79,8 @@ def run_point(point, simulator, work):
     write_stimulus(stimulus, k, trials)
     command = [simulator, "+test=rate", f"+in={stimulus}", f"+out={results}", "+gap=3",
                "+verilator+rand+reset+2", f"+verilator+seed+{cn0 * 100 + k}"]
+    if coverage:
+        command.append(f"+verilator+coverage+file+{os.path.join(work, name + '.dat')}")
     with open(log, "w") as log_file:
         status = subprocess.run(command, stdout=log_file, stderr=subprocess.STDOUT,
                                 timeout=7200).returncode
@@ -117,6 +119,8 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--points", choices=("full", "short"), default="full")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--coverage", action="store_true",
+                        help="the simulator is a coverage build; keep its data in the work folder")
     args = parser.parse_args()
 
     os.makedirs(args.work, exist_ok=True)
@@ -125,7 +129,7 @@ def main():
     passed = failed = 0
     print(f"{'C/N0':>5} {'K':>2} {'Ns':>5} {'trials':>6} {'model':>7} {'RTL':>7} {'diff':>7}")
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_point, point, args.simulator, args.work) for point in points]
+        jobs = [pool.submit(run_point, point, args.simulator, args.work, args.coverage) for point in points]
         for job in jobs:
             (cn0, k, length, count), model_rate, rtl_rate, errors = job.result()
             difference = rtl_rate - model_rate
