@@ -49,8 +49,13 @@ test-code-mem: test-code-mem-build
 LOOPS_UNIT_SOURCES := $(wildcard $(RTL)/common/* $(RTL)/loops/*) dv/unit/loops/tb_loops.sv \
   dv/unit/loops/loops_model.cpp
 
+# The lag and TMBOC runs spend tens of millions of clocks in the unit, so this model gets
+# Verilator's and the compiler's slower optimizations, which cut the runs by about a third
+# for the same build time.
+UNIT_CXX_OPT_loops := OPT_FAST=-O3 OPT_GLOBAL=-O2
+
 $(BUILD)/unit/loops/Vtb_loops: $(LOOPS_UNIT_SOURCES)
-	$(call unit_build,loops,tb_loops,$(COMMON_F) -F $(RTL)/loops/loops.f -F $(RTL)/loops/loops_checkers.f dv/unit/loops/tb_loops.sv dv/unit/loops/loops_model.cpp)
+	$(call unit_build,loops,tb_loops,-O3 $(COMMON_F) -F $(RTL)/loops/loops.f -F $(RTL)/loops/loops_checkers.f dv/unit/loops/tb_loops.sv dv/unit/loops/loops_model.cpp)
 
 test-loops-build: $(BUILD)/unit/loops/Vtb_loops
 
