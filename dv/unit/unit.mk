@@ -3,24 +3,10 @@ UNIT_VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assi
 	-O2 -j $(JOBS) --build-jobs $(JOBS) --timescale 1ps/1ps
 RUN_FLAGS := +verilator+rand+reset+2
 
-# The NumPy checks run one thread each. OpenBLAS otherwise starts a thread per core for
-# every small solve, which about doubles their CPU time and gives the same figures.
-export OPENBLAS_NUM_THREADS := 1
-
-# The models below run for a second or two, so their C++ is built without optimization, which
-# halves the build. The longer runs keep Verilator's default.
-UNIT_CXX_O0 := OPT_FAST=-O0 OPT_GLOBAL=-O0
-UNIT_CXX_OPT_ingress := $(UNIT_CXX_O0)
-UNIT_CXX_OPT_host := $(UNIT_CXX_O0)
-UNIT_CXX_OPT_code_mem := $(UNIT_CXX_O0)
-UNIT_CXX_OPT_ram_wrappers := $(UNIT_CXX_O0)
-
-# Verilates one unit testbench: $(1) name, $(2) top module, $(3) sources. UNIT_CXX_OPT_<name>
-# sets the C++ optimization of that model where its default does not pay for itself.
+# Verilates one unit testbench: $(1) name, $(2) top module, $(3) sources
 define unit_build
 	@mkdir -p $(BUILD)/unit/$(1)
-	@$(VERILATOR) $(UNIT_VFLAGS) $(if $(UNIT_CXX_OPT_$(1)),-MAKEFLAGS "$(UNIT_CXX_OPT_$(1))") \
-	  --top-module $(2) -Mdir $(BUILD)/unit/$(1) $(3) \
+	@$(VERILATOR) $(UNIT_VFLAGS) --top-module $(2) -Mdir $(BUILD)/unit/$(1) $(3) \
 	  >$(BUILD)/unit/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/unit/$(1)/build.log; false; }
 endef
 
@@ -43,19 +29,28 @@ test-code-mem: test-code-mem-build
 	$(BUILD)/unit/code_mem/Vppy_code_mem_tb $(RUN_FLAGS) +verilator+seed+1
 	$(BUILD)/unit/code_mem/Vppy_code_mem_tb $(RUN_FLAGS) +verilator+seed+7
 
+# C++ optimization of the models. Those that run for a second or two build without it,
+# which halves their build, and the longer ones build at -O1, which is faster to build than
+# the default -Os and runs as fast. The loops model spends tens of millions of clocks in the
+# lag and TMBOC runs, so it gets Verilator's and the compiler's slower optimizations, which
+# cut those runs by about a third for the same build time.
+test-ingress-build test-host-build test-code-mem-build test-ram-wrappers-build: \
+  UNIT_VFLAGS += -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0"
+test-correlator-build test-chan-mgr-build: UNIT_VFLAGS += -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
+$(BUILD)/unit/loops/Vtb_loops: UNIT_VFLAGS += -O3 -MAKEFLAGS "OPT_FAST=-O3 OPT_GLOBAL=-O2"
+
+# The NumPy checks run on one thread. OpenBLAS otherwise starts a thread per core for every
+# small solve, which about doubles their CPU time for the same figures.
+export OPENBLAS_NUM_THREADS := 1
+
 # Loops, against the C++ reference of the loop arithmetic. The model is a file
 # target because four suite entries run it in parallel and must not rebuild
 # it over each other.
 LOOPS_UNIT_SOURCES := $(wildcard $(RTL)/common/* $(RTL)/loops/*) dv/unit/loops/tb_loops.sv \
   dv/unit/loops/loops_model.cpp
 
-# The lag and TMBOC runs spend tens of millions of clocks in the unit, so this model gets
-# Verilator's and the compiler's slower optimizations, which cut the runs by about a third
-# for the same build time.
-UNIT_CXX_OPT_loops := OPT_FAST=-O3 OPT_GLOBAL=-O2
-
 $(BUILD)/unit/loops/Vtb_loops: $(LOOPS_UNIT_SOURCES)
-	$(call unit_build,loops,tb_loops,-O3 $(COMMON_F) -F $(RTL)/loops/loops.f -F $(RTL)/loops/loops_checkers.f dv/unit/loops/tb_loops.sv dv/unit/loops/loops_model.cpp)
+	$(call unit_build,loops,tb_loops,$(COMMON_F) -F $(RTL)/loops/loops.f -F $(RTL)/loops/loops_checkers.f dv/unit/loops/tb_loops.sv dv/unit/loops/loops_model.cpp)
 
 test-loops-build: $(BUILD)/unit/loops/Vtb_loops
 

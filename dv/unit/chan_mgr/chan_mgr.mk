@@ -4,10 +4,6 @@ CHAN_MGR_FULL_SEEDS ?= 1 2
 CHAN_MGR_SRC := $(addprefix $(RTL)/chan_mgr/,$(shell cat $(RTL)/chan_mgr/chan_mgr.f)) \
 	$(addprefix $(RTL)/chan_mgr/,$(shell cat $(RTL)/chan_mgr/chan_mgr_checkers.f)) dv/unit/chan_mgr/tb_chan_mgr.sv
 
-# -O1 builds a little faster than the default -Os and runs as fast
-UNIT_CXX_OPT_chan_mgr_8 := OPT_FAST=-O1 OPT_GLOBAL=-O1
-UNIT_CXX_OPT_chan_mgr_48 := OPT_FAST=-O1 OPT_GLOBAL=-O1
-
 # The layout size and the product size
 test-chan-mgr-build:
 	$(call unit_build,chan_mgr_8,tb_chan_mgr,-GNUM_CHANNELS=8 $(COMMON_F) $(CHAN_MGR_SRC))

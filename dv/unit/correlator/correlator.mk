@@ -11,10 +11,6 @@ CORRELATOR_RUNS = \
 	full:+seed=5 \
 	full:+seed=6+reset_block=8
 
-# -O1 builds in two thirds of the time of the default -Os and runs as fast
-UNIT_CXX_OPT_correlator_small := OPT_FAST=-O1 OPT_GLOBAL=-O1
-UNIT_CXX_OPT_correlator_full := OPT_FAST=-O1 OPT_GLOBAL=-O1
-
 test-correlator-build:
 	$(call unit_build,correlator_small,ppy_correlator_tb,-GNUM_CHANNELS=4 -GNUM_BLOCKS=300 $(CORRELATOR_SOURCES))
 	$(call unit_build,correlator_full,ppy_correlator_tb,-GNUM_CHANNELS=48 -GNUM_BLOCKS=16 $(CORRELATOR_SOURCES))

@@ -6,10 +6,10 @@ PLL_VARIANCE_UPDATES ?= 2250
 # Nearly all of the run is clocks of the loops unit and its checkers. Verilator's and the
 # compiler's slower optimizations and the scheduling without zero delays (the testbench has no
 # #0) cut it by about a third and leave every logged value the same.
-UNIT_CXX_OPT_pll_variance := OPT_FAST=-O3 OPT_GLOBAL=-O2
+pll-variance-build: UNIT_VFLAGS += -O3 --no-sched-zero-delay -MAKEFLAGS "OPT_FAST=-O3 OPT_GLOBAL=-O2"
 
 pll-variance-build:
-	$(call unit_build,pll_variance,pll_variance_tb,-O3 --no-sched-zero-delay +incdir+dv/tb $(COMMON_F) -F $(RTL)/loops/loops.f -F $(RTL)/loops/loops_checkers.f dv/unit/loops/pll_variance_tb.sv)
+	$(call unit_build,pll_variance,pll_variance_tb,+incdir+dv/tb $(COMMON_F) -F $(RTL)/loops/loops.f -F $(RTL)/loops/loops_checkers.f dv/unit/loops/pll_variance_tb.sv)
 
 pll-variance: pll-variance-build
 	$(PLL_VARIANCE_DIR)/Vpll_variance_tb $(RUN_FLAGS) +verilator+seed+1 +seed=1 \
