@@ -34,7 +34,7 @@ test-code-mem: test-code-mem-build
 # the default -Os and runs as fast. The loops model spends tens of millions of clocks in the
 # lag and TMBOC runs, so it gets Verilator's and the compiler's slower optimizations, which
 # cut those runs by about a third for the same build time.
-test-ingress-build test-host-build test-code-mem-build test-ram-wrappers-build: \
+test-host-build test-code-mem-build test-ram-wrappers-build: \
   UNIT_VFLAGS += -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0"
 test-correlator-build test-chan-mgr-build: UNIT_VFLAGS += -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
 $(BUILD)/unit/loops/Vtb_loops: UNIT_VFLAGS += -O3 -MAKEFLAGS "OPT_FAST=-O3 OPT_GLOBAL=-O2"
