@@ -20,8 +20,8 @@ COV_SYNC_SOURCES := -F $(RTL)/common/common.f -F $(RTL)/sec_sync/sec_sync.f \
   -F $(RTL)/sec_sync/sec_sync_checkers.f dv/unit/sec_sync/tb_sec_sync.sv
 COV_RTL_DEPS := $(wildcard $(RTL)/*/*.sv $(RTL)/*/*.f)
 
-# C++ optimization of the unit builds. -O1 builds in about two thirds of the time of the
-# default -Os, and the search run at -O0 takes four times as long.
+# C++ optimization of the unit builds. -O1 builds faster than the default -Os, and the
+# search run at -O0 takes four times as long.
 COV_CXX_OPT_search := OPT_FAST=-O1 OPT_GLOBAL=-O1
 COV_CXX_OPT_sec_sync := OPT_FAST=-O1 OPT_GLOBAL=-O1
 

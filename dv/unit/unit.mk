@@ -30,10 +30,10 @@ test-code-mem: test-code-mem-build
 	$(BUILD)/unit/code_mem/Vppy_code_mem_tb $(RUN_FLAGS) +verilator+seed+7
 
 # C++ optimization of the models. Those that run for a second or two build without it,
-# which halves their build, and the longer ones build at -O1, which is faster to build than
-# the default -Os and runs as fast. The loops model spends tens of millions of clocks in the
-# lag and TMBOC runs, so it gets Verilator's and the compiler's slower optimizations, which
-# cut those runs by about a third for the same build time.
+# which cuts their build by about a third, and the correlator and channel manager build at
+# -O1, which builds faster than the default -Os and runs as fast. The loops model spends tens
+# of millions of clocks in the lag and TMBOC runs, so it gets Verilator's and the compiler's
+# slower optimizations, which cut those runs by about a quarter for a seventh more build.
 test-host-build test-code-mem-build test-ram-wrappers-build: \
   UNIT_VFLAGS += -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0"
 test-correlator-build test-chan-mgr-build: UNIT_VFLAGS += -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"

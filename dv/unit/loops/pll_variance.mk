@@ -5,7 +5,7 @@ PLL_VARIANCE_UPDATES ?= 2250
 
 # Nearly all of the run is clocks of the loops unit and its checkers. Verilator's and the
 # compiler's slower optimizations and the scheduling without zero delays (the testbench has no
-# #0) cut it by about a third and leave every logged value the same.
+# #0) cut it by about 30% and leave every logged value the same.
 pll-variance-build: UNIT_VFLAGS += -O3 --no-sched-zero-delay -MAKEFLAGS "OPT_FAST=-O3 OPT_GLOBAL=-O2"
 
 pll-variance-build:
