@@ -62,11 +62,11 @@ mutate_and_test() {
   fi
   rm -rf "$copy/rtl" "$copy/build"
 }
-# Wall time of each row, for the record of a run
+# Wall, user and system seconds of each row, for the record of a run
 run_row() {
-  local start=$SECONDS
-  mutate_and_test "$@"
-  echo $((SECONDS - start)) >"$work/$1.time"
+  local start=$SECONDS TIMEFORMAT='%U %S'
+  { time mutate_and_test "$@" 2>&3; } 3>&2 2>"$work/$1.cpu"
+  echo "$((SECONDS - start)) $(cat "$work/$1.cpu")" >"$work/$1.time"
 }
 
 # Make variables that narrow a test to its first run
