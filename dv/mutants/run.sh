@@ -7,7 +7,11 @@ mkdir -p "$work"
 
 mutate_and_test() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 waiver=$7
-  local copy=$work/$id status
+  local copy=$work/$id status first first_vars proof="" proof_failed=0 TIMEFORMAT
+  # User and system seconds of each step
+  local phases=$work/$id.steps
+  rm -f "$phases"
+  [[ $waiver =~ ^equivalent:\ proved\ by\ make\ ([a-zA-Z0-9_-]+) ]] && proof=${BASH_REMATCH[1]}
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl "$copy/rtl"
@@ -20,38 +24,64 @@ mutate_and_test() {
     echo "$id BROKEN: $file no longer holds the drawn line once"
     return
   fi
-  if ! make -C "$copy" --no-print-directory RTL=rtl BUILD=build $MUTANT_MAKE_VARS "$test-build" >"$copy/build.log" 2>&1; then
-    echo "$id BROKEN: the mutant does not build (not a kill)"
-    return
-  fi
-  # The first run of a test that runs several seeds or sizes goes alone
-  # first. A fault it catches is a kill by the named test, and a mutant that
-  # survives it gets the whole test.
-  local quick
-  quick=$(quick_vars "$test")
-  if [[ -n $quick ]]; then
-    timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory RTL=rtl BUILD=build \
-      $MUTANT_MAKE_VARS $quick "$test" >"$copy/test.log" 2>&1
+
+  # First run
+  # A test that runs several seeds or sizes runs its first one alone, on the
+  # models that run needs. A fault it catches is a kill by the named test.
+  read -r first first_vars <<<"$(first_run "$test")"
+  if [[ -n $first ]]; then
+    TIMEFORMAT="first-build %U %S"
+    if ! { time make -C "$copy" --no-print-directory RTL=rtl BUILD=build $MUTANT_MAKE_VARS $first_vars "$test-build" \
+      >"$copy/build.log" 2>&1; } 2>>"$phases"; then
+      echo "$id BROKEN: the mutant does not build (not a kill)"
+      return
+    fi
+    TIMEFORMAT="first-run %U %S"
+    { time timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory RTL=rtl BUILD=build \
+      $MUTANT_MAKE_VARS $first_vars "$first" >"$copy/first.log" 2>&1; } 2>>"$phases"
     status=$?
-    if [[ $status -ne 124 ]] && { [[ $status -ne 0 ]] ||
-      ! grep -Eq '^[A-Za-z]*:? *[1-9][0-9]* passed, 0 failed' "$copy/test.log" ||
-      grep -Eq 'passed, [1-9][0-9]* failed' "$copy/test.log"; }; then
+    if [[ $status -ne 124 ]] && failed_run "$status" "$copy/first.log"; then
       echo "$id KILLED by $test (first run)"
       rm -rf "$copy/rtl" "$copy/build"
       return
     fi
+
+    # An equivalence proof shows that no test can tell the mutant from the
+    # design, so a survivor of the first run goes to its proof and the rest of
+    # the test adds nothing. A failed proof leaves the whole test to decide.
+    if [[ -n $proof ]]; then
+      TIMEFORMAT="proof %U %S"
+      if { time make --no-print-directory "$proof" >"$work/$id.proof.log" 2>&1; } 2>>"$phases"; then
+        echo "$id PROVED equivalent by make $proof (survived the first run of $test)"
+        rm -rf "$copy/rtl" "$copy/build"
+        return
+      fi
+      proof_failed=1
+    fi
   fi
-  timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory RTL=rtl BUILD=build $MUTANT_MAKE_VARS "$test" >"$copy/test.log" 2>&1
+
+  # Whole test
+  TIMEFORMAT="build %U %S"
+  if ! { time make -C "$copy" --no-print-directory RTL=rtl BUILD=build $MUTANT_MAKE_VARS "$test-build" \
+    >>"$copy/build.log" 2>&1; } 2>>"$phases"; then
+    echo "$id BROKEN: the mutant does not build (not a kill)"
+    return
+  fi
+  TIMEFORMAT="test %U %S"
+  { time timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory RTL=rtl BUILD=build $MUTANT_MAKE_VARS "$test" \
+    >"$copy/test.log" 2>&1; } 2>>"$phases"
   status=$?
   if [[ $status -eq 124 ]]; then
     echo "$id TIMEOUT: wall-clock limit reached (not a kill)"
-  elif [[ $status -ne 0 ]] || ! grep -Eq '^[A-Za-z]*:? *[1-9][0-9]* passed, 0 failed' "$copy/test.log" ||
-    grep -Eq 'passed, [1-9][0-9]* failed' "$copy/test.log"; then
+  elif failed_run "$status" "$copy/test.log"; then
     echo "$id KILLED by $test"
-  elif [[ $waiver =~ ^equivalent:\ proved\ by\ make\ ([a-zA-Z0-9_-]+) ]]; then
+  elif ((proof_failed)); then
+    echo "$id SURVIVED $test and its proof failed ($work/$id.proof.log)"
+  elif [[ -n $proof ]]; then
     # A survivor that a proof shows equivalent counts only when the proof passes in this run
-    if make --no-print-directory "${BASH_REMATCH[1]}" >"$work/$id.proof.log" 2>&1; then
-      echo "$id PROVED equivalent by make ${BASH_REMATCH[1]}"
+    TIMEFORMAT="proof %U %S"
+    if { time make --no-print-directory "$proof" >"$work/$id.proof.log" 2>&1; } 2>>"$phases"; then
+      echo "$id PROVED equivalent by make $proof"
     else
       echo "$id SURVIVED $test and its proof failed ($work/$id.proof.log)"
     fi
@@ -62,6 +92,14 @@ mutate_and_test() {
   fi
   rm -rf "$copy/rtl" "$copy/build"
 }
+
+# A run fails when make fails, when the log has no count of passed checks or
+# when a count has failures
+failed_run() {
+  [[ $1 -ne 0 ]] || ! grep -Eq '^[A-Za-z]*:? *[1-9][0-9]* passed, 0 failed' "$2" ||
+    grep -Eq 'passed, [1-9][0-9]* failed' "$2"
+}
+
 # Wall, user and system seconds of each row, for the record of a run
 run_row() {
   local start=$SECONDS TIMEFORMAT='%U %S'
@@ -69,17 +107,17 @@ run_row() {
   echo "$((SECONDS - start)) $(cat "$work/$1.cpu")" >"$work/$1.time"
 }
 
-# Make variables that narrow a test to its first run
-quick_vars() {
+# First run of a test: its target, then the make variables that narrow it
+first_run() {
   case $1 in
-    test-host) echo "HOST_SEEDS=1" ;;
-    test-loops) echo "LOOPS_RUNS=main LOOPS_MAIN_SEEDS=1" ;;
-    test-chan-mgr) echo "CHAN_MGR_SEEDS=1 CHAN_MGR_FULL_SEEDS=" ;;
-    test-correlator) echo "CORRELATOR_RUNS=small:+seed=1" ;;
-    test-sec-sync) echo "SEC_SYNC_SEEDS=1" ;;
+    test-host) echo "test-host HOST_SEEDS=1" ;;
+    test-loops) echo "test-loops LOOPS_RUNS=main LOOPS_MAIN_SEEDS=1" ;;
+    test-chan-mgr) echo "test-chan-mgr CHAN_MGR_SEEDS=1 CHAN_MGR_FULL_SEEDS= UNIT_MODELS=chan_mgr_8" ;;
+    test-correlator) echo "test-correlator CORRELATOR_RUNS=small:+seed=1 UNIT_MODELS=correlator_small" ;;
+    test-sec-sync) echo "test-sec-sync-first" ;;
   esac
 }
-export -f quick_vars mutate_and_test run_row
+export -f first_run failed_run mutate_and_test run_row
 root=$(pwd)
 export work root
 
@@ -89,8 +127,8 @@ export MUTANT_MAKE_VARS=${MUTANT_MAKE_VARS:-}
 
 # Rows whose test took the most CPU time in the suite's recorded times start first.
 # A test with no recorded time counts as the longest. A row that an equivalence
-# proof covers survives its quick run, so it runs the whole test and then the
-# proof, and these rows start ahead of the others.
+# proof covers runs its proof after the first run, and these rows start ahead
+# of the others.
 declare -A seconds
 while read -r name target; do
   [[ -z ${name:-} || $name == \#* ]] && continue

@@ -4,11 +4,16 @@ UNIT_VFLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assi
 RUN_FLAGS := +verilator+rand+reset+2
 
 # Verilates one unit testbench: $(1) name, $(2) top module, $(3) sources
-define unit_build
+define unit_build_model
 	@mkdir -p $(BUILD)/unit/$(1)
 	@$(VERILATOR) $(UNIT_VFLAGS) --top-module $(2) -Mdir $(BUILD)/unit/$(1) $(3) \
 	  >$(BUILD)/unit/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/unit/$(1)/build.log; false; }
 endef
+
+# UNIT_MODELS narrows a test's build to the models it names, for a first run
+# on one size (UNIT_MODELS=correlator_small). Left empty, every model builds.
+UNIT_MODELS ?=
+unit_build = $(if $(UNIT_MODELS),$(if $(filter $(1),$(UNIT_MODELS)),$(call unit_build_model,$(1),$(2),$(3))),$(call unit_build_model,$(1),$(2),$(3)))
 
 COMMON_F := -F $(RTL)/common/common.f
 
@@ -101,4 +106,11 @@ include dv/unit/chan_mgr/chan_mgr.mk
 include dv/unit/loops/pll_variance.mk
 include dv/unit/search/search.mk
 include dv/unit/sec_sync/sec_sync.mk
+
+# One random seed of the secondary sync test, the first run of its mutants
+test-sec-sync-first: test-sec-sync-build
+	$(SEC_SYNC_SIM) $(RUN_FLAGS) +verilator+seed+1 +test=random +rounds=20
+
+.PHONY: test-sec-sync-first
+
 include dv/unit/ram/ram.mk
