@@ -16,13 +16,6 @@ prep -top ppy_sec_sync_engine
 memory_map
 opt_clean
 
-# PDR goes first because it settles most partitions several times faster
-# than the SMT induction, and its proof holds at any depth. The induction
-# takes any partition that PDR leaves open.
-[strategy pdr]
-use sby
-engine abc pdr
-
 [strategy sby]
 use sby
 depth 5

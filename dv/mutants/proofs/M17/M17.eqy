@@ -43,15 +43,6 @@ gold-nomatch *swap_applied
 [collect *]
 join *
 
-# PDR goes first because it settles the accumulator partitions several times
-# faster than the SMT induction, and its proof holds at any depth. The wide
-# channel parameters take PDR minutes and go straight to the induction, which
-# also takes any partition that PDR leaves open.
-[strategy pdr]
-use sby
-engine abc pdr
-noapply ppy_correlator.params
-
 [strategy sby]
 use sby
 depth 5
