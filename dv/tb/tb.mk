@@ -36,18 +36,22 @@ TB_CXX_OPT_small := OPT_FAST=-O2 OPT_GLOBAL=-O2
 TB_CXX_OPT_full := OPT_FAST=-O1 OPT_GLOBAL=-O1
 
 # With TB_COVERAGE=1 the tests build and run on the coverage builds and each
-# run leaves its data in $(BUILD)/coverage/data for make coverage.
+# run leaves its data in $(BUILD)/coverage/data for make coverage. Only the
+# RTL is instrumented for lines and branches (the control file goes first,
+# because it applies to the files read after it).
 TB_COVERAGE ?= 0
+TB_CONTROL :=
 ifeq ($(TB_COVERAGE),1)
 TB_BUILD = $(BUILD)/coverage
 TB_VFLAGS += --coverage-line --coverage-user
+TB_CONTROL := dv/tb/tb_coverage.vlt
 tb_coverage_file = +verilator+coverage+file+$(BUILD)/coverage/data/tb-$(1).dat
 endif
 
-$(TB_BUILD)/%/Vppy_tb_top: $(TB_SOURCES) $(TB_RTL_LISTS) $(wildcard $(RTL)/*/*.sv $(RTL)/*/*.f)
+$(TB_BUILD)/%/Vppy_tb_top: $(TB_SOURCES) $(TB_CONTROL) $(TB_RTL_LISTS) $(wildcard $(RTL)/*/*.sv $(RTL)/*/*.f)
 	@mkdir -p $(@D)
 	verilator $(TB_VFLAGS) $(TB_PARAMS_$*) $(if $(TB_CXX_OPT_$*),-MAKEFLAGS "$(TB_CXX_OPT_$*)") -Mdir $(@D)/obj -o ../Vppy_tb_top \
-	  $(TB_RTL_FLAGS) $(TB_MODEL) -f dv/tb/tb.f dv/tb/ppy_tb_dpi.cpp > $(@D)/build.log 2>&1 || \
+	  $(TB_CONTROL) $(TB_RTL_FLAGS) $(TB_MODEL) -f dv/tb/tb.f dv/tb/ppy_tb_dpi.cpp > $(@D)/build.log 2>&1 || \
 	  { tail -n 40 $(@D)/build.log; exit 1; }
 
 TB_BUILD_TARGETS := $(addsuffix -build,$(addprefix tb-,$(TB_TESTS)))
