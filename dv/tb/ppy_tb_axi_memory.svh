@@ -26,6 +26,12 @@ class ppy_tb_axi_memory;
   longint unsigned              error_count;
   int unsigned                  max_outstanding;
 
+  // Slave outputs for the next clock, driven by the testbench top
+  bit                           awready;
+  bit                           wready;
+  bit                           bvalid;
+  bit                   [  1:0] bresp;
+
   local bit             [ 39:0] aw_queue         [$];
   local longint                 aw_index_queue   [$];
   local bit             [511:0] w_queue          [$];
@@ -52,6 +58,11 @@ class ppy_tb_axi_memory;
     ring_size_log2 = 4;
     max_outstanding = 0;
     clear();
+    vif.awready = 0;
+    vif.wready = 0;
+    vif.bvalid = 0;
+    vif.bid = '0;
+    vif.bresp = '0;
   endfunction
 
   // Slave side of ARESETn
@@ -67,11 +78,10 @@ class ppy_tb_axi_memory;
     aw_count = 0;
     burst_count = 0;
     b_count = 0;
-    vif.awready = 0;
-    vif.wready = 0;
-    vif.bvalid = 0;
-    vif.bid = '0;
-    vif.bresp = '0;
+    awready = 0;
+    wready = 0;
+    bvalid = 0;
+    bresp = '0;
   endfunction
 
   // Firmware set RING_CTRL.ENABLE again after an error
@@ -86,34 +96,34 @@ class ppy_tb_axi_memory;
     return ring_base + 40'(slot * 64);
   endfunction
 
-  task automatic run();
-    forever begin
-      @(posedge vif.clk);
-      if (!vif.rst_n) begin
-        clear();
-        continue;
-      end
-      sample_aw();
-      sample_w();
-      step_b();
-      vif.awready <= rng.percent(aw_ready_percent);
-      vif.wready  <= rng.percent(w_ready_percent);
+  // One core clock edge, with the port as it was before the edge. The testbench top calls this
+  // from an always block instead of a forked task, which saves a process wake-up every clock.
+  function void clock(logic rst_n, logic awvalid, logic [39:0] awaddr, logic wvalid,
+                      logic [63:0] wdata, logic wlast, logic bready);
+    if (!rst_n) begin
+      clear();
+      return;
     end
-  endtask
+    sample_aw(awvalid, awaddr);
+    sample_w(wvalid, wdata, wlast);
+    step_b(bready);
+    awready = rng.percent(aw_ready_percent);
+    wready  = rng.percent(w_ready_percent);
+  endfunction
 
-  local function void sample_aw();
+  local function void sample_aw(logic awvalid, logic [39:0] awaddr);
     bit [39:0] expected;
-    if (!(vif.awvalid && vif.awready)) return;
+    if (!(awvalid && awready)) return;
     expected = slot_address(next_index);
-    if (vif.awaddr != expected)
+    if (awaddr != expected)
       $error(
           "record burst %0d to %h, the ring puts record %0d at %h",
           aw_count,
-          vif.awaddr,
+          awaddr,
           next_index,
           expected
       );
-    aw_queue.push_back(vif.awaddr);
+    aw_queue.push_back(awaddr);
     aw_index_queue.push_back(longint'(next_index));
     next_index++;
     aw_count++;
@@ -122,11 +132,11 @@ class ppy_tb_axi_memory;
     if (aw_count - b_count > max_outstanding) max_outstanding = int'(aw_count - b_count);
   endfunction
 
-  local function void sample_w();
-    if (!(vif.wvalid && vif.wready)) return;
-    w_current[64*w_beat+:64] = vif.wdata;
-    if (vif.wlast != (w_beat == 7))
-      $error("m_axi_wlast is %0b on beat %0d of a burst", vif.wlast, w_beat);
+  local function void sample_w(logic wvalid, logic [63:0] wdata, logic wlast);
+    if (!(wvalid && wready)) return;
+    w_current[64*w_beat+:64] = wdata;
+    if (wlast != (w_beat == 7))
+      $error("m_axi_wlast is %0b on beat %0d of a burst", wlast, w_beat);
     if (w_beat == 7) begin
       w_queue.push_back(w_current);
       w_beat = 0;
@@ -135,18 +145,18 @@ class ppy_tb_axi_memory;
     end
   endfunction
 
-  local function void step_b();
+  local function void step_b(logic bready);
     if (b_busy) begin
-      if (vif.bvalid && vif.bready) begin
-        vif.bvalid <= 0;
+      if (bvalid && bready) begin
+        bvalid = 0;
         b_busy = 0;
         b_count++;
         if (commit_at_b && !b_resp[1]) commit(b_addr, b_data, b_index);
         if (b_resp[1]) stopped = 1;
         else if (!stopped && longint'(acked_index) == b_index) acked_index++;
-      end else if (!vif.bvalid) begin
+      end else if (!bvalid) begin
         if (b_wait > 0) b_wait--;
-        else vif.bvalid <= 1;
+        else bvalid = 1;
       end
       return;
     end
@@ -168,8 +178,7 @@ class ppy_tb_axi_memory;
       b_data  = data;
       b_busy  = 1;
       b_wait  = rng.below(max_b_latency + 1);
-      vif.bid   <= '0;
-      vif.bresp <= b_resp;
+      bresp   = b_resp;
     end
   endfunction
 

@@ -61,7 +61,8 @@ class ppy_tb_env;
   int                            lock_tcoh[int];
   int                            descriptor_spc[int];
 
-  // Watchdog
+  // Core clock count and watchdog
+  bit                            clocked;
   longint unsigned               cycle;
   longint unsigned               cycle_limit;
   string                         test_name;
@@ -85,6 +86,8 @@ class ppy_tb_env;
     memory = new(axi_vif, memory_rng);
     fe = new(fe_vif, model, seed);
     cycle_limit = 2_000_000;
+    clocked = 0;
+    cycle = 0;
     show_records = $test$plusargs("show_records");
     model.set_verbose($test$plusargs("model_notes"));
     reader_paused = 0;
@@ -131,42 +134,78 @@ class ppy_tb_env;
     core_vif.rst_n = 0;
     fe_vif.rst_n   = 0;
     axil.clear();
+    cycle = 0;
+    clocked = 1;
     fork
       fe.run();
-      memory.run();
       ring_reader();
-      ring_full_watch();
-      watchdog();
     join_none
   endtask
 
+  // Per-clock work, called from the testbench top on every core clock edge once the test has
+  // started. The counter, watchdog and ring watch live here rather than in forked tasks, so
+  // they cost no process wake-up on every clock.
+  function void core_clock(logic rst_n);
+    cycle++;
+    if (cycle == cycle_limit) begin
+      $error("watchdog: %s still running after %0d core clocks", test_name, cycle);
+      $display("%s: 0 passed, 1 failed", test_name);
+      $fatal(1, "hang");
+    end
+    if (rst_n) ring_full_watch();
+  endfunction
+
   // Tells the model when the record path may be blocked: the ring full or nearly so, or the
   // writer stopped by an error response. Four slots of margin cover the bursts in flight.
-  local task automatic ring_full_watch();
-    forever begin
-      @(posedge core_vif.clk);
-      if (!core_vif.rst_n) continue;
-      if (memory.stopped ||
-          longint'(memory.acked_index) + 4 >= longint'(consumed) + (longint'(1) << ring_size_log2))
-        model.store.note_ring_full(fe.core_time);
-    end
-  endtask
+  local function void ring_full_watch();
+    if (memory.stopped ||
+        longint'(memory.acked_index) + 4 >= longint'(consumed) + (longint'(1) << ring_size_log2))
+      model.store.note_ring_full(fe.core_time);
+  endfunction
 
-  local task automatic watchdog();
-    cycle = 0;
-    forever begin
-      @(posedge core_vif.clk);
-      cycle++;
-      if (cycle == cycle_limit) begin
-        $error("watchdog: %s still running after %0d core clocks", test_name, cycle);
-        $display("%s: 0 passed, 1 failed", test_name);
-        $fatal(1, "hang");
-      end
-    end
-  endtask
-
+  // Every process that waits for a clock edge keeps its place among the processes woken by
+  // that edge, which decides who takes the register port first. So a wait that stimulus
+  // depends on steps through every edge.
   task automatic core_cycles(int unsigned n);
     repeat (n) @(posedge core_vif.clk);
+  endtask
+
+  // Returns just after the nth rising core clock edge from now, asleep until half a period
+  // before it. The first rising edge falls at one half period and the clock never stops.
+  local task automatic sleep_cycles(int unsigned n);
+    longint half = longint'(CoreHalfPeriodNs * 1e6);
+    longint now = longint'($realtime * 1e6);
+    longint next = half;
+    longint last;
+    if (n <= 2) begin
+      repeat (n) @(posedge core_vif.clk);
+      return;
+    end
+
+    // First edge still to come, one at this very time included if the clock has not risen yet
+    if (now >= half) begin
+      next = half + 2 * half * ((now - half) / (2 * half));
+      if (next < now || (next == now && core_vif.clk === 1'b1)) next += 2 * half;
+    end
+    last = next + 2 * half * longint'(n - 1);
+    #(real'(last - half / 2 - now) * 1e-6);
+    @(posedge core_vif.clk);
+  endtask
+
+  // Returns after the next record taken from the ring, or once the core clock count reaches
+  // limit. Record lists change only when a record is taken, so a wait for a record condition
+  // needs no wake-up on every clock.
+  task automatic wait_record(longint unsigned limit);
+    if (cycle >= limit) return;
+    fork
+      begin
+        fork
+          @(record_seen);
+          sleep_cycles(int'(limit - cycle));
+        join_any
+        disable fork;
+      end
+    join
   endtask
 
   task automatic wait_samples(longint unsigned n);

@@ -7,8 +7,6 @@ module ppy_tb_top;
   parameter int NUM_LANES = 64;
 
   // 409.2 MHz core and 40.92 MHz front end, exactly 10:1 unless +fe_ppm is given
-  localparam real CoreHalfPeriodNs = 1.221896;
-
   logic core_clk;
   logic fe_clk;
   real  fe_half_period_ns;
@@ -101,6 +99,23 @@ module ppy_tb_top;
       .axi (axi_if)
   );
 
+  // Per-clock work of the running test's environment. An always block costs far less than a
+  // forked task that wakes on every clock. It runs after the processes woken by the same edge
+  // and sees the ports as they were before the edge.
+  ppy_tb_env clocked_env;
+
+  always @(posedge core_clk) begin
+    if (clocked_env != null && clocked_env.clocked) begin
+      clocked_env.memory.clock(axi_if.rst_n, axi_if.awvalid, axi_if.awaddr, axi_if.wvalid,
+                               axi_if.wdata, axi_if.wlast, axi_if.bready);
+      axi_if.awready <= clocked_env.memory.awready;
+      axi_if.wready  <= clocked_env.memory.wready;
+      axi_if.bvalid  <= clocked_env.memory.bvalid;
+      axi_if.bresp   <= clocked_env.memory.bresp;
+      clocked_env.core_clock(core_if.rst_n);
+    end
+  end
+
   // Tests named in +test=a,b,... run in turn, each from both resets
   initial run_tests();
 
@@ -133,6 +148,7 @@ module ppy_tb_top;
         continue;
       end
       model_before = env.model.error_count();
+      clocked_env = env;
       env.start();
       test.run();
       env.summary();
@@ -146,6 +162,7 @@ module ppy_tb_top;
         failed++;
       end
       disable fork;
+      clocked_env = null;
     end
 
     $display("%0d passed, %0d failed", passed, failed);
