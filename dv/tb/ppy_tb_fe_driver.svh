@@ -21,6 +21,11 @@ class ppy_tb_fe_driver;
   bit                        pending_gap;
   event                      block_done;
 
+  // Port values for the next front-end clock, driven by the testbench top
+  bit                        drive_valid;
+  bit                  [3:0] drive_i;
+  bit                  [3:0] drive_q;
+
   local bit                  presented;
   local bit            [3:0] presented_i;
   local bit            [3:0] presented_q;
@@ -118,10 +123,15 @@ class ppy_tb_fe_driver;
     end
   endfunction
 
+  // The port values are left for an always block in the testbench top to assign, because a
+  // nonblocking assignment through a virtual interface costs a forked process every clock.
   task automatic run();
     vif.valid = 0;
     vif.i = '0;
     vif.q = '0;
+    drive_valid = 0;
+    drive_i = '0;
+    drive_q = '0;
     forever begin
       @(posedge vif.clk);
       if (presented) begin
@@ -134,13 +144,13 @@ class ppy_tb_fe_driver;
         make_sample(i_code, q_code);
         presented_i = i_code;
         presented_q = q_code;
-        vif.i <= i_code;
-        vif.q <= q_code;
+        drive_i = i_code;
+        drive_q = q_code;
       end else begin
-        vif.i <= 4'(junk_rng.below(16));
-        vif.q <= 4'(junk_rng.below(16));
+        drive_i = 4'(junk_rng.below(16));
+        drive_q = 4'(junk_rng.below(16));
       end
-      vif.valid <= presented;
+      drive_valid = presented;
     end
   endtask
 

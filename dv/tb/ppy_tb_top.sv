@@ -116,6 +116,15 @@ module ppy_tb_top;
     end
   end
 
+  // Front-end samples as the driver's process left them at this edge
+  always @(posedge fe_clk) begin
+    if (clocked_env != null && clocked_env.clocked) begin
+      fe_if.valid <= clocked_env.fe.drive_valid;
+      fe_if.i     <= clocked_env.fe.drive_i;
+      fe_if.q     <= clocked_env.fe.drive_q;
+    end
+  end
+
   // Tests named in +test=a,b,... run in turn, each from both resets
   initial run_tests();
 
