@@ -27,6 +27,8 @@ class ppy_tb_fe_driver;
   bit                  [3:0] drive_q;
 
   local bit                  presented;
+  local longint unsigned     presented_time;
+  local bit                  resync;
   local bit            [3:0] presented_i;
   local bit            [3:0] presented_q;
   local bit                  dropped_since_last;
@@ -50,6 +52,7 @@ class ppy_tb_fe_driver;
     blocks_pushed = 0;
     pending_gap = 0;
     presented = 0;
+    resync = 0;
     dropped_since_last = 0;
   endfunction
 
@@ -67,16 +70,20 @@ class ppy_tb_fe_driver;
     generator_time = 0;
     core_time = 0;
     generator_offset = 0;
+    resync = 0;
     pending_gap = dropped_since_last;
     dropped_since_last = 0;
     core_accepting = 1;
   endfunction
 
-  // Front-end reset: the partial block is lost and its sample times are reused
+  // Front-end reset: the partial block is lost and its sample times are reused. The samples
+  // presented while the reset is low are lost too, so the offset is taken again from the first
+  // sample accepted after it.
   function void fe_reset();
     core_time = core_time - (core_time % 1024);
     generator_offset = longint'(generator_time) - longint'(core_time);
     pending_gap = 1;
+    resync = 1;
   endfunction
 
   function int unsigned block_offset();
@@ -113,6 +120,10 @@ class ppy_tb_fe_driver;
   // The model takes every sample as the core accepts it, so its view of time keeps up. The
   // edge time lets the model place command checks against the block schedule.
   local function void accept();
+    if (resync) begin
+      generator_offset = longint'(presented_time) - longint'(core_time);
+      resync = 0;
+    end
     model.push_sample(core_time, presented_i, presented_q, pending_gap, $realtime);
     pending_gap = 0;
     core_time++;
@@ -141,6 +152,7 @@ class ppy_tb_fe_driver;
       presented = enable && !idle_now();
       if (presented) begin
         bit [3:0] i_code, q_code;
+        presented_time = generator_time;
         make_sample(i_code, q_code);
         presented_i = i_code;
         presented_q = q_code;
