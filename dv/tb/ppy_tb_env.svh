@@ -163,49 +163,11 @@ class ppy_tb_env;
       model.store.note_ring_full(fe.core_time);
   endfunction
 
-  // Every process that waits for a clock edge keeps its place among the processes woken by
-  // that edge, which decides who takes the register port first. So a wait that stimulus
-  // depends on steps through every edge.
+  // Every wait steps through each edge, because a process that slept past them would lose its
+  // place among the processes woken by the last one, which decides who takes the register
+  // port first and so changes the stimulus.
   task automatic core_cycles(int unsigned n);
     repeat (n) @(posedge core_vif.clk);
-  endtask
-
-  // Returns just after the nth rising core clock edge from now, asleep until half a period
-  // before it. The first rising edge falls at one half period and the clock never stops.
-  local task automatic sleep_cycles(int unsigned n);
-    longint half = longint'(CoreHalfPeriodNs * 1e6);
-    longint now = longint'($realtime * 1e6);
-    longint next = half;
-    longint last;
-    if (n <= 2) begin
-      repeat (n) @(posedge core_vif.clk);
-      return;
-    end
-
-    // First edge still to come, one at this very time included if the clock has not risen yet
-    if (now >= half) begin
-      next = half + 2 * half * ((now - half) / (2 * half));
-      if (next < now || (next == now && core_vif.clk === 1'b1)) next += 2 * half;
-    end
-    last = next + 2 * half * longint'(n - 1);
-    #(real'(last - half / 2 - now) * 1e-6);
-    @(posedge core_vif.clk);
-  endtask
-
-  // Returns after the next record taken from the ring, or once the core clock count reaches
-  // limit. Record lists change only when a record is taken, so a wait for a record condition
-  // needs no wake-up on every clock.
-  task automatic wait_record(longint unsigned limit);
-    if (cycle >= limit) return;
-    fork
-      begin
-        fork
-          @(record_seen);
-          sleep_cycles(int'(limit - cycle));
-        join_any
-        disable fork;
-      end
-    join
   endtask
 
   task automatic wait_samples(longint unsigned n);

@@ -5,9 +5,6 @@ package ppy_tb_pkg;
   import ppy_pkg::*;
   import ppy_model_pkg::*;
 
-  // 409.2 MHz core clock
-  localparam real CoreHalfPeriodNs = 1.221896;
-
   import "DPI-C" function int ppy_tb_error_count();
   import "DPI-C" function void ppy_tb_error_limit(input int limit);
 

@@ -7,6 +7,8 @@ module ppy_tb_top;
   parameter int NUM_LANES = 64;
 
   // 409.2 MHz core and 40.92 MHz front end, exactly 10:1 unless +fe_ppm is given
+  localparam real CoreHalfPeriodNs = 1.221896;
+
   logic core_clk;
   logic fe_clk;
   real  fe_half_period_ns;
