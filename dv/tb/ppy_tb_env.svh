@@ -61,7 +61,8 @@ class ppy_tb_env;
   int                            lock_tcoh[int];
   int                            descriptor_spc[int];
 
-  // Watchdog
+  // Core clock count and watchdog
+  bit                            clocked;
   longint unsigned               cycle;
   longint unsigned               cycle_limit;
   string                         test_name;
@@ -85,6 +86,8 @@ class ppy_tb_env;
     memory = new(axi_vif, memory_rng);
     fe = new(fe_vif, model, seed);
     cycle_limit = 2_000_000;
+    clocked = 0;
+    cycle = 0;
     show_records = $test$plusargs("show_records");
     model.set_verbose($test$plusargs("model_notes"));
     reader_paused = 0;
@@ -131,40 +134,38 @@ class ppy_tb_env;
     core_vif.rst_n = 0;
     fe_vif.rst_n   = 0;
     axil.clear();
+    cycle = 0;
+    clocked = 1;
     fork
       fe.run();
-      memory.run();
       ring_reader();
-      ring_full_watch();
-      watchdog();
     join_none
   endtask
 
+  // Per-clock work, called from the testbench top on every core clock edge once the test has
+  // started. The counter, watchdog and ring watch live here rather than in forked tasks, so
+  // they cost no process wake-up on every clock.
+  function void core_clock(logic rst_n);
+    cycle++;
+    if (cycle == cycle_limit) begin
+      $error("watchdog: %s still running after %0d core clocks", test_name, cycle);
+      $display("%s: 0 passed, 1 failed", test_name);
+      $fatal(1, "hang");
+    end
+    if (rst_n) ring_full_watch();
+  endfunction
+
   // Tells the model when the record path may be blocked: the ring full or nearly so, or the
   // writer stopped by an error response. Four slots of margin cover the bursts in flight.
-  local task automatic ring_full_watch();
-    forever begin
-      @(posedge core_vif.clk);
-      if (!core_vif.rst_n) continue;
-      if (memory.stopped ||
-          longint'(memory.acked_index) + 4 >= longint'(consumed) + (longint'(1) << ring_size_log2))
-        model.store.note_ring_full(fe.core_time);
-    end
-  endtask
+  local function void ring_full_watch();
+    if (memory.stopped ||
+        longint'(memory.acked_index) + 4 >= longint'(consumed) + (longint'(1) << ring_size_log2))
+      model.store.note_ring_full(fe.core_time);
+  endfunction
 
-  local task automatic watchdog();
-    cycle = 0;
-    forever begin
-      @(posedge core_vif.clk);
-      cycle++;
-      if (cycle == cycle_limit) begin
-        $error("watchdog: %s still running after %0d core clocks", test_name, cycle);
-        $display("%s: 0 passed, 1 failed", test_name);
-        $fatal(1, "hang");
-      end
-    end
-  endtask
-
+  // Every wait steps through each edge, because a process that slept past them would lose its
+  // place among the processes woken by the last one, which decides who takes the register
+  // port first and so changes the stimulus.
   task automatic core_cycles(int unsigned n);
     repeat (n) @(posedge core_vif.clk);
   endtask
