@@ -101,6 +101,24 @@ class ppy_tb_test_loop_continuity extends ppy_tb_test;
     return 0.0;
   endfunction
 
+  // Whether the run without the second change has an UPDATE at or after A's first dump of
+  // 100 periods, the last one that the second change compares
+  function bit second_change_covered(int channel, int reference);
+    longint unsigned closing = 0;
+    if (!env.swaps.exists(channel) || env.swaps[channel].size() < 2) return 0;
+    foreach (env.dumps[channel][n])
+    if (record_time(env.dumps[channel][n]) > record_time(env.swaps[channel][1])) begin
+      closing = record_time(env.dumps[channel][n]);
+      break;
+    end
+    if (closing == 0) return 0;
+    foreach (env.records[n])
+    if (record_type(env.records[n]) == REC_UPDATE && record_channel(env.records[n]) == reference &&
+        record_time(env.records[n]) >= closing)
+      return 1;
+    return 0;
+  endfunction
+
   // Mean phase transient of Interval changes in degrees, for a tcoh change and a cut of M
   // samples out of N
   function real transient(real t_old, real t_new, real t_cut, real t_whole);
@@ -161,7 +179,11 @@ class ppy_tb_test_loop_continuity extends ppy_tb_test;
     while (env.fe.core_time < 1024 * starts[0] + SecondChange) @(posedge env.fe_vif.clk);
     changes[1] = env.fe.core_time;
     change(channels[0], 100, PllSlow, "RECFG A to tcoh 100 and half the PLL bandwidth");
-    while (env.fe.core_time < 1024 * starts[0] + RunEnd) @(posedge env.fe_vif.clk);
+
+    // Run until the last compared update has its reference, at most to RunEnd
+    while (env.fe.core_time < 1024 * starts[0] + RunEnd &&
+           !second_change_covered(channels[0], channels[1]))
+      env.wait_samples(1024);
     env.drain();
 
     for (int c = 0; c < 2; c++) begin
@@ -231,11 +253,13 @@ deviation %.4f deg; a phase step of more than %.4f deg at the swap is caught", c
   endtask
 endclass
 
-// Early spacing against the BOC(1,1) main lobe on E1C at 40 samples a chip. TRK and RECFG with
-// 3 d1 at or above the samples per chip are rejected with BAD_SPACING, before the tcoh check, on
-// BOC(1,1) and TMBOC descriptors alike. The channel then tracks at 0.1 chip and is moved to
-// 13 samples, the last spacing accepted, where the spacing factor sits on its clamp, and the
-// model checks every UPDATE of both spacings bit-exactly.
+// Early spacing against the BOC(1,1) main lobe on the E1 descriptor at 40 samples a chip. TRK
+// and RECFG with 3 d1 at or above the samples per chip are rejected with BAD_SPACING, before the
+// tcoh check, on BOC(1,1) and TMBOC descriptors alike. The channel then tracks at 0.1 chip and is
+// moved to 13 samples, the last spacing accepted, where the spacing factor sits on its clamp, and
+// the model checks every UPDATE of both spacings bit-exactly. The spacing rules do not depend on
+// the code length, so a 1,023-chip code (1 ms periods) stands in for the 4,092 chips of E1C,
+// which tb-e1_boc tracks.
 class ppy_tb_test_boc_spacing extends ppy_tb_test;
   function new(ppy_tb_env test_env);
     super.new(test_env);
@@ -255,7 +279,7 @@ class ppy_tb_test_boc_spacing extends ppy_tb_test;
 
     setup_bands();
     env.set_ctrl(1, 1);
-    random_code(code, 4092);
+    random_code(code, 1023);
     env.load_code(7, code);
     signal = make_signal(code, MOD_BOC11, L1ChipRate, L1Carrier, -2.3e6, -2210.0, 50.0,
                          env.fe.core_time + 6000);
@@ -292,13 +316,13 @@ endclass
 
 typedef class ppy_tb_random_coverage;
 
-// Reconfiguration of a wiped pilot that tracks at 20 periods a dump. The setup is the short one
-// of the sync tests (1,023 chips at 10.23 Mcps, so a period is 0.1 ms), with a 10-bit overlay so
-// that a secondary epoch falls in the middle of every interval. The model checks every dump and
-// every UPDATE bit-exactly, the truncated ones with their zero discriminators included, and the
-// test checks where each swap lands and how the dumps around it are flagged and spaced.
+// Reconfiguration of a wiped pilot that tracks at 20 periods a dump. The primary is the
+// one-block code of the sync tests (256 chips at 10.23 Mcps), with a 10-bit overlay so that a
+// secondary epoch falls in the middle of every interval. The model checks every dump and every
+// UPDATE bit-exactly, the truncated ones with their zero discriminators included, and the test
+// checks where each swap lands and how the dumps around it are flagged and spaced.
 virtual class ppy_tb_test_wiped_recfg extends ppy_tb_test_sync;
-  localparam int Period = 4092;
+  localparam int Period = 1024;
   localparam int Length = 10;
   localparam int Tcoh = 20;
   localparam int PllBw = 100;
@@ -329,7 +353,7 @@ virtual class ppy_tb_test_wiped_recfg extends ppy_tb_test_sync;
     channel = rng.below(env.num_channels);
     setup_bands();
     env.set_ctrl(0, 1);
-    random_code(code, 1023);
+    random_code(code, 256);
     env.load_code(9, code);
     random_code(overlay, Length);
     env.load_secondary(60, overlay);
@@ -568,8 +592,9 @@ instead of the epoch at %0d", step, record_time(ack), epoch_block, swap_time, ep
 epoch %0d", step, record_time(ack), epoch_block, epoch);
       tcoh = new_tcoh;
     end
+    // At 10 periods of the one-block code the lock check needs three dumps to tell lock from noise
     env.note_settings(channel, 2, 4, tcoh);
-    wait_dump_after(record_time(env.swaps[channel][$]), 2);
+    wait_dump_after(record_time(env.swaps[channel][$]), 3);
     for (int k = 2; k < env.swaps[channel].size(); k++)
       check_cut(env.swaps[channel][k], k == 2 ? Tcoh : (k % 2 == 1 ? 10 : Tcoh),
                 k % 2 == 0 ? 10 : Tcoh, $sformatf("epoch-clock RECFG %0d", k - 2));
@@ -577,7 +602,7 @@ epoch %0d", step, record_time(ack), epoch_block, epoch);
              later_block);
     if (same_block == 0 || later_block == 0)
       $error("the sweep did not reach both sides of the slot");
-    env.check_lock(channel, 2, "wiped pilot after the epoch-clock sweep");
+    env.check_lock(channel, 3, "wiped pilot after the epoch-clock sweep");
   endtask
 endclass
 

@@ -2,9 +2,9 @@
 
 // Most sync tests run on a short primary, because a job of K x Ns periods at 1 ms or 10 ms is
 // more than the simulation can afford. The TRK rate rule allows any code whose period lasts at
-// least one block: a 1,023-chip code at 10.23 Mcps lasts 0.1 ms (4,092 samples) and a 256-chip
-// code at 10.23 Mcps exactly one block. Descriptor 3 has no carrier aiding and the signals have
-// no code Doppler, so the epochs stay on the grid that the generator puts them on.
+// least one block, and a 256-chip code at 10.23 Mcps lasts exactly one block (1,024 samples).
+// Descriptor 3 has no carrier aiding and the signals have no code Doppler, so the epochs stay on
+// the grid that the generator puts them on.
 virtual class ppy_tb_test_sync extends ppy_tb_test;
   function new(ppy_tb_env test_env);
     super.new(test_env);
@@ -251,13 +251,13 @@ sum to %0d", channel, (record_beat(result, 2) >> 16) & 1, sum);
 endclass
 
 // L5Q-like pilot: 20-bit secondary, K = 2, then 20 periods a dump, then a RECFG at the secondary
-// epoch to 100 periods. The primary is the short one.
+// epoch to 100 periods. The primary is the one-block code.
 class ppy_tb_test_sync_l5q extends ppy_tb_test_sync;
   function new(ppy_tb_env test_env);
     super.new(test_env);
   endfunction
 
-  localparam int Period = 4092;
+  localparam int Period = 1024;
   localparam int Length = 20;
 
   virtual function longint unsigned cycle_budget();
@@ -273,16 +273,17 @@ class ppy_tb_test_sync_l5q extends ppy_tb_test_sync;
     longint unsigned grid;
     longint unsigned push_epoch;
     int channel = rng.below(env.num_channels);
-    int restart_index = Length - 3 - rng.below(3);
+    int restart_index = Length - 6 - rng.below(3);
     setup_bands();
     env.set_ctrl(0, 1);
-    random_code(code, 1023);
+    random_code(code, 256);
     env.load_code(9, code);
     random_code(overlay, Length);
     env.load_secondary(40, overlay);
 
-    // SYNC goes in 600 samples after epoch 6, so the restart takes epoch 7; its index is set
-    // three periods short of a secondary epoch to keep the wait for the wipe short
+    // SYNC goes in 600 samples after epoch 6, so the restart takes epoch 7. Its index is set six
+    // to eight periods short of a secondary epoch, so the BUSY window between the result and the
+    // wipe lasts several blocks.
     grid = env.fe.core_time + 3000;
     push_epoch = grid + 6 * Period;
     signal = sync_signal(code, overlay, grid, (restart_index - 7 + 10 * Length) % Length, 55.0);
@@ -323,6 +324,10 @@ class ppy_tb_test_sync_l5q extends ppy_tb_test_sync;
                 env.ack_status(ack)
             )
         );
+      if (ack != '0 && env.swaps[channel].size() >= 2 &&
+          record_time(ack) + 2048 >= record_time(env.swaps[channel][1]))
+        $error("RECFG acknowledged at %0d, too close to the wipe at %0d to test BUSY",
+               record_time(ack), record_time(env.swaps[channel][1]));
     end
     wait_wiped_dumps(channel, 1, clocks_for(20 + 2, Period));
     check_sync_truth(channel, signal, Length, 2, 0, 1, 20, Period);
@@ -368,13 +373,13 @@ class ppy_tb_test_sync_l5q extends ppy_tb_test_sync;
   endtask
 endclass
 
-// E5aQ-like pilot: 100-bit secondary, K = 1, then 20 periods a dump
+// E5aQ-like pilot: 100-bit secondary, K = 1, then 20 periods a dump, on the one-block primary
 class ppy_tb_test_sync_e5aq extends ppy_tb_test_sync;
   function new(ppy_tb_env test_env);
     super.new(test_env);
   endfunction
 
-  localparam int Period = 4092;
+  localparam int Period = 1024;
   localparam int Length = 100;
 
   virtual function longint unsigned cycle_budget();
@@ -393,7 +398,7 @@ class ppy_tb_test_sync_e5aq extends ppy_tb_test_sync;
     int slot = 100 + rng.below(20);
     setup_bands();
     env.set_ctrl(0, 1);
-    random_code(code, 1023);
+    random_code(code, 256);
     env.load_code(9, code);
     random_code(overlay, Length);
     env.load_secondary(slot, overlay);
@@ -420,7 +425,7 @@ class ppy_tb_test_sync_dr4 extends ppy_tb_test_sync;
     super.new(test_env);
   endfunction
 
-  localparam int Period = 4092;
+  localparam int Period = 1024;
   localparam int Length = 20;
 
   virtual function longint unsigned cycle_budget();
@@ -440,7 +445,7 @@ class ppy_tb_test_sync_dr4 extends ppy_tb_test_sync;
     int restart_index = Length - 4 - rng.below(3);
     setup_bands();
     env.set_ctrl(0, 1);
-    random_code(code, 1023);
+    random_code(code, 256);
     env.load_code(9, code);
     random_code(overlay, Length);
     env.load_secondary(60, overlay);
@@ -491,14 +496,15 @@ class ppy_tb_test_sync_dr4 extends ppy_tb_test_sync;
 endclass
 
 // The review case for orphaned jobs: STOP in the middle of a long job frees the spare regions
-// for a new long SYNC, and a TRK once the job's last prompt is out drops its result
+// for a new long SYNC, and a TRK once the job's last prompt is out drops its result. The long
+// code is the shortest one that takes the spare regions, and it spans two secondary slots.
 class ppy_tb_test_sync_dr8 extends ppy_tb_test_sync;
   function new(ppy_tb_env test_env);
     super.new(test_env);
   endfunction
 
   localparam int Period = 1024;
-  localparam int Long = 200;
+  localparam int Long = 129;
 
   virtual function longint unsigned cycle_budget();
     return 8_000_000;
@@ -577,13 +583,16 @@ class ppy_tb_test_sync_dr8 extends ppy_tb_test_sync;
 endclass
 
 // L1C pilots with the 1,800-bit secondary: the restart at the first epoch, the spare regions
-// held by one long job, and released by its STOP
+// held by one long job, and released by its STOP. The TMBOC primary is 1,023 chips (1 ms), a
+// multiple of the 33-chip mask like the real 10,230 chips that tb-l1c_tmboc and
+// tb-l1c_latch_straddle track. The second pilot's epochs fall half a period after the first's,
+// so the STOP and the second SYNC fit in between.
 class ppy_tb_test_sync_l1c extends ppy_tb_test_sync;
   function new(ppy_tb_env test_env);
     super.new(test_env);
   endfunction
 
-  localparam int Period = 409_200;
+  localparam int Period = 40_920;
   localparam int Long = 1800;
 
   virtual function longint unsigned cycle_budget();
@@ -607,7 +616,7 @@ class ppy_tb_test_sync_l1c extends ppy_tb_test_sync;
     channels[1] = (channels[0] + 1 + rng.below(env.num_channels - 1)) % env.num_channels;
     epoch = env.fe.core_time + 8000;
     foreach (codes[k]) begin
-      random_code(codes[k], 10230);
+      random_code(codes[k], 1023);
       env.load_code(20 + 6 * k, codes[k]);
       signals[k] = make_signal(
           codes[k],
@@ -619,7 +628,7 @@ class ppy_tb_test_sync_l1c extends ppy_tb_test_sync;
               -3000, 3000
           )),
           55.0,
-          epoch + 64'(150_000 * k)
+          epoch + 64'(Period / 2 * k)
       );
       signals[k].secondary = overlay;
       signals[k].secondary_offset = rng.below(Long);

@@ -603,7 +603,9 @@ class ppy_tb_test_field_checks extends ppy_tb_test;
   endtask
 endclass
 
-// RECFG at a code epoch with new tcoh and spacing, against a second run without it
+// RECFG at a code epoch with new tcoh and spacing, against a second run without it. The codes
+// are 1,023 chips at the L5 rate (0.1 ms), so B makes about a dozen dumps and A three after its
+// swap. The real L5 length is tracked in tb-l5_track and tb-all_channels.
 class ppy_tb_test_recfg extends ppy_tb_test;
   function new(ppy_tb_env test_env);
     super.new(test_env);
@@ -612,6 +614,8 @@ class ppy_tb_test_recfg extends ppy_tb_test;
   virtual function longint unsigned cycle_budget();
     return 7_000_000;
   endfunction
+
+  localparam int Period = 4092;
 
   ppy_tb_signal signals[2];
   bit code_a[];
@@ -642,7 +646,7 @@ class ppy_tb_test_recfg extends ppy_tb_test;
     starts[1] = env.ack_start_block(ack);
 
     // The RECFG goes in mid-block, well clear of A's epochs
-    while (env.fe.core_time < 40 * 1024 + 300) @(posedge env.fe_vif.clk);
+    while (env.fe.core_time < 30 * 1024 + 300) @(posedge env.fe_vif.clk);
     if (with_recfg) begin
       args = '{default: 0};
       args[0] = 32'(channel_a);
@@ -650,7 +654,7 @@ class ppy_tb_test_recfg extends ppy_tb_test;
       args[5] = common_word5(2, 100, 30, 6);
       env.command(OP_RECFG, args, ACK_OK, ack, "RECFG A to tcoh 2");
     end
-    while (env.fe.core_time < 185 * 1024 + 300) @(posedge env.fe_vif.clk);
+    while (env.fe.core_time < 60 * 1024 + 300) @(posedge env.fe_vif.clk);
     env.stop_all();
     env.wait_samples(4 * 1024);
     env.drain();
@@ -675,8 +679,8 @@ class ppy_tb_test_recfg extends ppy_tb_test;
     int compared = 0;
     channel_a = rng.below(env.num_channels);
     channel_b = (channel_a + 1 + rng.below(env.num_channels - 1)) % env.num_channels;
-    random_code(code_a, 10230);
-    random_code(code_b, 10230);
+    random_code(code_a, 1023);
+    random_code(code_b, 1023);
     signals[0] = make_signal(code_a, MOD_BPSK, L5ChipRate, L5Carrier, 1.5e6, 1210.0, 50.0, 9000);
     signals[1] = make_signal(code_b, MOD_BPSK, L5ChipRate, L5Carrier, 1.5e6, -2980.0, 50.0, 12000);
 
@@ -745,7 +749,7 @@ class ppy_tb_test_recfg extends ppy_tb_test;
             $error("first A dump after the swap is not flagged first of generation");
           if (k > 0 && record_time(changed_a[k-1]) >= swap_time) begin
             longint unsigned spacing = t - record_time(changed_a[k-1]);
-            if (spacing < 2 * 40920 - 16 || spacing > 2 * 40920 + 16)
+            if (spacing < 2 * Period - 16 || spacing > 2 * Period + 16)
               $error("A dumps %0d samples apart after the swap to tcoh 2", spacing);
           end
         end else begin
@@ -855,7 +859,9 @@ class ppy_tb_test_recfg_epoch extends ppy_tb_test;
       join
     end
 
-    wait_dumps(0, env.dumps.exists(0) ? env.dumps[0].size() + 3 : 3, 1_500_000);
+    // Channel 0's epochs lead the others' by less than a period, so its second dump from here
+    // comes after the latest swap that the last RECFGs can make
+    wait_dumps(0, env.dumps.exists(0) ? env.dumps[0].size() + 2 : 2, 1_500_000);
     for (int c = 0; c < channels; c++) if (env.swaps.exists(c)) swap_count += env.swaps[c].size();
     $display("RECFG: %0d accepted, %0d replaced a pending shadow, %0d swaps", ok_count,
              replaced_count, swap_count);
@@ -1172,7 +1178,8 @@ class ppy_tb_test_core_reset extends ppy_tb_test;
   endtask
 endclass
 
-// Front-end reset in the middle of a block while channels track
+// Front-end reset in the middle of a block while channels track. Only the flags of the dumps
+// around the reset are checked, so 1,023-chip codes (0.1 ms) keep the run short.
 class ppy_tb_test_fe_reset extends ppy_tb_test;
   function new(ppy_tb_env test_env);
     super.new(test_env);
@@ -1190,7 +1197,7 @@ class ppy_tb_test_fe_reset extends ppy_tb_test;
     int channels[2];
     setup_bands();
     env.set_ctrl(0, 1);
-    random_code(code, 10230);
+    random_code(code, 1023);
     env.load_code(0, code);
     channels[0] = rng.below(env.num_channels);
     channels[1] = (channels[0] + 1) % env.num_channels;
@@ -1244,7 +1251,8 @@ class ppy_tb_test_fe_reset extends ppy_tb_test;
   endtask
 endclass
 
-// Error response on one record burst: the writer stops and resumes at RING_DONE
+// Error response on one record burst: the writer stops and resumes at RING_DONE. The channel
+// only supplies records, so a 1,023-chip code (0.1 ms) keeps the run short.
 class ppy_tb_test_ring_error extends ppy_tb_test;
   function new(ppy_tb_env test_env);
     super.new(test_env);
@@ -1265,7 +1273,7 @@ class ppy_tb_test_ring_error extends ppy_tb_test;
     setup_bands();
     env.set_ctrl(0, 1);
     env.write_reg(RegIrqMask, 32'h7f);
-    random_code(code, 10230);
+    random_code(code, 1023);
     env.load_code(0, code);
     signal = make_signal(code, MOD_BPSK, L5ChipRate, L5Carrier, 1.5e6, 300.0, 50.0,
                          env.fe.core_time + 6000);
