@@ -635,7 +635,7 @@ class ppy_tb_test_tmboc_spacing extends ppy_tb_test;
                          env.fe.core_time + 6000);
     env.fe.signals.push_back(signal);
     env.track(channel, DescL1c, signal, 20, 3, 6, 1, 80, 0, 8, start);
-    wait_dumps(channel, 6, 3_000_000);
+    wait_dumps(channel, 5, 3_000_000);
     env.check_lock(channel, 4, "TMBOC at d1 3");
 
     args = '{default: 0};

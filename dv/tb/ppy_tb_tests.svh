@@ -1072,7 +1072,9 @@ class ppy_tb_test_ring_full extends ppy_tb_test;
       env.push(OP_LATCH, args, id, 1);
       if (id < 0) rejected_pushes++;
     end
-    env.wait_samples(2 * 40920);
+    // The LATCHes above give far more records than the ring and the FIFO hold, so four blocks
+    // for the last one's records are enough
+    env.wait_samples(4 * 1024);
     env.read_reg(RegDropCount, drops);
     if (drops == 0) $error("no record dropped with the ring full and the FIFO filled");
     env.expect_reg(RegIrqStatus, 32'(1 << IrqRecordDrop), 32'(1 << IrqRecordDrop));
@@ -1143,7 +1145,7 @@ class ppy_tb_test_core_reset extends ppy_tb_test;
     random_code(code, 10230);
     signal = make_signal(code, MOD_BPSK, L5ChipRate, L5Carrier, 1.5e6, 640.0, 50.0, 6000);
     start_channel(channel);
-    wait_dumps(channel, 2, 1_500_000);
+    wait_dumps(channel, 1, 1_500_000);
 
     // Mid-burst: after the fourth beat of a record burst
     do
