@@ -534,6 +534,8 @@ class ppy_tb_test_random extends ppy_tb_search_test;
   int unsigned command_count;
   int unsigned drop_blocks;
   int unsigned drop_pushes;
+  bit show_commands;
+  bit full_waits;
 
   // Codes and the signals on them
   int code_length[NumCodes] = '{256, 256, 512, 1020, 1023};
@@ -575,6 +577,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
   bit tag_certain[int];
   bit resetting;
   bit generator_done;
+  int unsigned faults_injected;
   int unsigned unaddressed_dumps;
   bit addressed[int];
 
@@ -588,6 +591,8 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     void'($value$plusargs("drop_blocks=%d", drop_blocks));
     drop_pushes = 0;
     void'($value$plusargs("drop_pushes=%d", drop_pushes));
+    show_commands = $test$plusargs("show_commands");
+    full_waits = $test$plusargs("full_waits");
     parse_faults();
   endfunction
 
@@ -716,7 +721,9 @@ class ppy_tb_test_random extends ppy_tb_search_test;
       issue(item);
     end
 
-    for (int n = 0; n < command_count; n++) begin
+    // The stream runs on past its count until every listed fault has gone in, so that each
+    // fault meets traffic. With +full_waits it ends at its count and later faults are skipped.
+    for (int n = 0; n < command_count || faults_pending(); n++) begin
       ppy_tb_random_command item = new();
       while (resetting) env.core_cycles(100);
       item.num_channels = env.num_channels;
@@ -727,10 +734,16 @@ class ppy_tb_test_random extends ppy_tb_search_test;
       issue(item);
     end
     generator_done = 1;
+    if (show_commands) $display("random: last command pushed at %0d", env.fe.core_time);
     while (resetting) env.core_cycles(100);
     wait_searches();
+    if (show_commands) $display("random: searches done at %0d", env.fe.core_time);
     stop_channels();
   endtask
+
+  local function bit faults_pending();
+    return !full_waits && faults_injected < faults.size();
+  endfunction
 
   // Queued ACQs run one after another, so the end waits for every one to finish
   local task automatic wait_searches();
@@ -918,6 +931,23 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     return 0;
   endfunction
 
+  // A syncing channel can reach its correlation before the landing gives up. Without one the
+  // landing would wait its whole limit for nothing, because only the generator pushes SYNCs.
+  local function bit correlation_reachable(longint unsigned limit_samples);
+    for (int c = 0; c < env.num_channels; c++) begin
+      longint unsigned period;
+      if (chan_state[c] != ppy_tb_random_coverage::StateSyncing || chan_result_seen[c] ||
+          chan_signal[c] < 0)
+        continue;
+      if (chan_restart_pending[c]) return 1;
+      period = 64'(4 * signals[chan_signal[c]].code.size());
+      if (chan_restart_time[c] + 64'(chan_sync_k[c] * chan_sync_len[c]) * period <=
+          env.fe.core_time + 4096 + limit_samples)
+        return 1;
+    end
+    return 0;
+  endfunction
+
   local function int correlating_channel();
     for (int c = 0; c < env.num_channels; c++) begin
       longint unsigned period;
@@ -949,17 +979,21 @@ class ppy_tb_test_random extends ppy_tb_search_test;
           wait_until(1024 * (epoch / 1024 + 1) + 64'(slot_offset(channel) + jitter / 2));
         else env.wait_samples(item.gap);
       end
+      // Only the generator pushes ACQs, so an ABORT that finds no capture running would wait
+      // for one to its limit. It does so only with +full_waits.
       LandCapture: begin
         longint unsigned limit = env.cycle + 40 * 10240;
         if (capture_running()) env.wait_samples(item.gap % 512);
         else env.wait_samples(item.gap);
-        while (!capture_running() && env.cycle < limit && launches.size() > 0 && !resetting &&
-               item.kind == KindAbort)
+        while (full_waits && !capture_running() && env.cycle < limit && launches.size() > 0 &&
+               !resetting && item.kind == KindAbort)
           @(posedge env.core_vif.clk);
       end
       LandSyncCorrelation: begin
         longint unsigned limit = env.cycle + 60 * 10240;
-        while (correlating_channel() < 0 && env.cycle < limit && !resetting)
+        if (!full_waits && !correlation_reachable(60 * 1024)) env.wait_samples(item.gap);
+        while (correlating_channel() < 0 && env.cycle < limit && !resetting &&
+               (full_waits || correlation_reachable(60 * 1024)))
           env.core_cycles(200);
       end
       default: env.wait_samples(item.gap);
@@ -1041,6 +1075,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
       return;
     end
     coverage.landing_cg.sample(item.kind, item.landing);
+    if (show_commands) $display("random: %s at %0d", item.describe(), env.fe.core_time);
     case (item.kind)
       KindAcq: begin
         acq_push(args, id);
@@ -1156,6 +1191,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
         FaultFeReset: fe_reset();
         default: ;
       endcase
+      faults_injected++;
     end
   endtask
 
@@ -1596,6 +1632,8 @@ class ppy_tb_test_random extends ppy_tb_search_test;
   virtual function void after_finish();
     bit lossy = env.overflow_total != 0 || env.write_error_expected;
     check_acq_acks();
+    if (!full_waits && faults_injected != faults.size())
+      $error("%0d of the %0d listed faults were injected", faults_injected, faults.size());
     if (lossy) $display("search: records were dropped, so ACQ records are checked where read");
     else super.after_finish();
     $display(

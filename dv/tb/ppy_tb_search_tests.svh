@@ -6,6 +6,7 @@ class ppy_tb_acq_launch;
   int id;
   ppy_tb_acq_config cfg;
   longint unsigned push_time;
+  int unsigned front_end_resets_at_push;
   longint unsigned expected_start;
   bit acked;
   bit [511:0] ack;
@@ -38,6 +39,7 @@ virtual class ppy_tb_search_test extends ppy_tb_test;
   int unsigned acq_checked;
   int unsigned handoffs_exact;
   int unsigned handoffs_unchecked;
+  int unsigned front_end_resets;
 
   function new(ppy_tb_env test_env);
     super.new(test_env);
@@ -196,6 +198,7 @@ virtual class ppy_tb_search_test extends ppy_tb_test;
     ppy_tb_acq_launch launch;
     ppy_tb_acq_config cfg;
     longint unsigned start = record_time(record);
+    longint unsigned earliest;
     int flags = record_flags(record);
     if (!by_tag.exists(tag)) begin
       $error("%s names tag %0d, which no ACQ used", record_name(record), tag);
@@ -218,7 +221,11 @@ virtual class ppy_tb_search_test extends ppy_tb_test;
           launch.push_time,
           launch.expected_start
       );
-    if (start % 1024 != 0 || (!cfg.reuse && start + TIME_SLACK < launch.push_time))
+    // A front-end reset after the push drops the partial block and reuses its sample times, so
+    // the capture can start at the block that held the push
+    earliest = front_end_resets != launch.front_end_resets_at_push ?
+        1024 * (launch.push_time / 1024) : launch.push_time;
+    if (start % 1024 != 0 || (!cfg.reuse && start + TIME_SLACK < earliest))
       $error(
           "REC_ACQ tag %0d: S0 %0d is not a block start after the push at %0d",
           tag,
@@ -474,6 +481,7 @@ virtual class ppy_tb_search_test extends ppy_tb_test;
     launch.cfg.decode(args);
     launch.cfg.take_descriptor(env.model);
     launch.push_time = env.fe.core_time;
+    launch.front_end_resets_at_push = front_end_resets;
     if (aligned_start != 0 && aligned_start > launch.push_time &&
         aligned_start - launch.push_time < 1024)
       launch.expected_start = aligned_start;
@@ -741,6 +749,7 @@ virtual class ppy_tb_search_test extends ppy_tb_test;
   // A front-end reset leaves a gap block, which empties the result table and the snapshot
   task automatic front_end_reset();
     env.pulse_fe_reset(10 + rng.below(30));
+    front_end_resets++;
     table_entries.delete();
     search.snap_valid = 0;
   endtask
@@ -810,9 +819,9 @@ class ppy_tb_test_acq_bpsk extends ppy_tb_search_test;
     env.fe.signals.push_back(signal);
     set_snapshot_threshold(20);
 
-    // 7 bins of 500 Hz, every phase at 2 samples a chip
-    acq_args(args, 1, DescL1ca, 11, 1, 0, 1023, 1, 1, doppler_word(-1500.0), doppler_word(500.0),
-             7);
+    // 3 bins of 500 Hz around the signal, every phase at 2 samples a chip
+    acq_args(args, 1, DescL1ca, 11, 1, 0, 1023, 1, 1,
+             doppler_word(500.0 * $floor(doppler / 500.0 + 0.5) - 500.0), doppler_word(500.0), 3);
     acq(args, ACK_OK, "ACQ 1,023 chips spc 2", id);
     wait_acq_record(id, "ACQ 1,023 chips spc 2");
     check_acq_truth(launches[id], signal, "BPSK fold 1", 1);
@@ -820,23 +829,27 @@ class ppy_tb_test_acq_bpsk extends ppy_tb_search_test;
     env.read_reg(RegIrqStatus, data);
     if (!data[5]) $error("IRQ_STATUS.ACQ_DONE clear after a REC_ACQ");
 
-    // Handoff and lock
+    // Handoff. Lock after a handoff on this descriptor is checked by acq_bin_edge and
+    // acq_handoff_spc1, so the channel is only latched here.
     trk_from_acq_args(args, channel, DescL1ca, 1, 0, 4, 8, 1, 120, 40, 40);
     env.command(OP_TRK, args, ACK_OK, ack, "TRK from tag 1 peak 0");
     check_latched_phase(channel, signal, ack, "BPSK handoff");
-    wait_dumps(channel, 5, 4_000_000);
-    check_prompt_power(channel, 3, 1023 * 40, "BPSK from ACQ");
   endtask
 endclass
 
 // DR-3: E1-like BOC(1,1) in sideband mode at spc 4, folded. Four codes share one snapshot, each
-// with its phase in another quarter, and each is searched with the snapshot reused.
+// with its phase in another quarter, and each is searched with the snapshot reused. Fold 4 runs
+// the E1-C length of 4,092 chips, the one search of a code that spans two code slots. Fold 2
+// runs a 1,024-chip code, whose 1 ms snapshot takes a quarter of the capture and pass time and
+// goes through the same unfolding and handoff.
 class ppy_tb_test_acq_fold extends ppy_tb_search_test;
   int fold_code;
+  int len;
 
-  function new(ppy_tb_env test_env, int fold_selector);
+  function new(ppy_tb_env test_env, int fold_selector, int code_length);
     super.new(test_env);
     fold_code = fold_selector;
+    len = code_length;
   endfunction
 
   virtual function longint unsigned cycle_budget();
@@ -851,14 +864,15 @@ class ppy_tb_test_acq_fold extends ppy_tb_search_test;
     int ids[4];
     real dopplers[4];
     int fold = 1 << fold_code;
-    int folded_chips = 4092 / fold;
+    int folded_chips = len / fold;
+    int quarter = len / 4;
     real step_hz = 125.0;
     longint unsigned now;
     start_search_reader();
     setup_search_bands();
     env.set_ctrl(1, 1);
     for (int q = 0; q < 4; q++) begin
-      random_code(codes[q], 4092);
+      random_code(codes[q], len);
       env.load_code(30 + 2 * q, codes[q]);
     end
 
@@ -866,8 +880,8 @@ class ppy_tb_test_acq_fold extends ppy_tb_search_test;
     now = env.fe.core_time;
     for (int q = 0; q < 4; q++) begin
       longint unsigned capture_guess = 1024 * (now / 1024 + 6);
-      real chips = real'(q * 1023) + 40.0 + real'(rng.below(943));
-      longint unsigned epoch = capture_guess + 64'(int'((4092.0 - chips) * 40.0));
+      real chips = real'(q * quarter) + 40.0 + real'(rng.below(quarter - 80));
+      longint unsigned epoch = capture_guess + 64'(int'((real'(len) - chips) * 40.0));
       dopplers[q] = real'(rng.range(-2000, 2000));
       signals[q] =
           make_signal(codes[q], MOD_BOC11, L1ChipRate, L1Carrier, -2.3e6, dopplers[q], 47.0, epoch);
@@ -884,7 +898,7 @@ class ppy_tb_test_acq_fold extends ppy_tb_search_test;
       int folded = chip_at(signals[q], start) % folded_chips;
       int window_start = (folded - 4 + folded_chips) % folded_chips;
       real first_hz = step_hz * $floor(dopplers[q] / step_hz + 0.5) - step_hz;
-      acq_args(args, 100 + q, DescE1, 30 + 2 * q, 2, fold_code, 4092, 1, 1, doppler_word(first_hz),
+      acq_args(args, 100 + q, DescE1, 30 + 2 * q, 2, fold_code, len, 1, 1, doppler_word(first_hz),
                doppler_word(step_hz), 3, 1, q != 0, 1, window_start, 8);
       acq(args, ACK_OK, $sformatf("ACQ quarter %0d", q), ids[q]);
       wait_acq_record(ids[q], $sformatf("ACQ quarter %0d", q));
@@ -901,7 +915,7 @@ class ppy_tb_test_acq_fold extends ppy_tb_search_test;
 
     // Handoff of all four. A dump-based lock check would need two more 4 ms periods (about
     // four minutes of simulation), so the start phase is checked by LATCH instead, against a
-    // fold error of at least 1,023 chips. Lock after a handoff is checked on 1 ms codes.
+    // fold error of at least a quarter of the code. Lock after a handoff is checked on 1 ms codes.
     for (int q = 0; q < 4 && q < env.num_channels; q++) begin
       trk_from_acq_args(args, q, DescE1, 100 + q, 0, 4, 8, 1, 80, 0, 40);
       env.command(OP_TRK, args, ACK_OK, acks[q], $sformatf("TRK from quarter %0d", q));
@@ -964,7 +978,7 @@ class ppy_tb_test_acq_bin_edge extends ppy_tb_search_test;
     trk_from_acq_args(args, channel, DescL1ca, 5, 0, 4, 8, 1, 120, 40, 40);
     env.command(OP_TRK, args, ACK_OK, ack, "TRK from tag 5 peak 0");
     check_latched_phase(channel, signal, ack, "bin-edge handoff");
-    wait_dumps(channel, 5, 4_000_000);
+    wait_dumps(channel, 4, 4_000_000);
     check_prompt_power(channel, 3, 1023 * 40, "bin edge");
   endtask
 endclass
@@ -983,6 +997,7 @@ class ppy_tb_test_acq_tag extends ppy_tb_search_test;
     bit code[];
     bit [31:0] args[6];
     bit [511:0] ack;
+    bit [511:0] newest_ack;
     ppy_tb_signal signal;
     int id;
     int reuse_ids[5];
@@ -1051,7 +1066,7 @@ class ppy_tb_test_acq_tag extends ppy_tb_search_test;
     env.command(OP_TRK, args, ACK_TAG_NOT_FOUND, ack, "TRK of a tag pushed out of the table");
     trk_from_acq_args(args, (channel + 1) % env.num_channels, DescL1ca, 11, 0, 4, 8, 1, 120, 40,
                       40);
-    env.command(OP_TRK, args, ACK_OK, ack, "TRK of the newest tag");
+    env.command(OP_TRK, args, ACK_OK, newest_ack, "TRK of the newest tag");
 
     // A second result under tag 8 hides the first
     acq_args(args, 8, DescL1ca, 13, 1, 0, 1023, 1, 1, doppler_word(250.0), doppler_word(500.0), 1,
@@ -1060,8 +1075,29 @@ class ppy_tb_test_acq_tag extends ppy_tb_search_test;
     wait_acq_record(reuse_ids[4], "second ACQ with tag 8");
     trk_from_acq_args(args, (channel + 2) % env.num_channels, DescL1ca, 8, 0, 4, 8, 1, 120, 40, 40);
     env.command(OP_TRK, args, ACK_OK, ack, "TRK from the newer tag 8");
-    wait_dumps(channel, 4, 3_000_000);
-    check_prompt_power(channel, 2, 1023 * 40, "tag 7");
+
+    // Both channels are latched before their first loop update, where the model checks the code
+    // state against the result each TRK named. Tag 11 searched a window off the signal, so only
+    // the newer tag 8 is also checked against the signal. Lock after a handoff is checked by
+    // acq_bin_edge and acq_handoff_spc1.
+    latch_for_model((channel + 1) % env.num_channels, newest_ack, "newest tag handoff");
+    check_latched_phase((channel + 2) % env.num_channels, signal, ack, "newer tag 8 handoff");
+  endtask
+
+  // LATCH in the block after the start, checked by the channel model alone
+  task automatic latch_for_model(int channel, bit [511:0] trk_ack, string what);
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    int latches_before = env.latches.size();
+    longint unsigned limit;
+    while (env.fe.core_time < 1024 * (env.ack_start_block(trk_ack) + 1) + 200)
+      @(posedge env.fe_vif.clk);
+    args = '{default: 0};
+    args[0] = 32'(1) << channel;
+    env.command(OP_LATCH, args, ACK_OK, ack, {what, " LATCH"});
+    limit = env.cycle + 60_000;
+    while (env.cycle < limit && env.latches.size() == latches_before) @(posedge env.core_vif.clk);
+    if (env.latches.size() == latches_before) $error("%s: no LATCH record", what);
   endtask
 endclass
 
@@ -1230,24 +1266,24 @@ class ppy_tb_test_acq_fe_reset extends ppy_tb_search_test;
     env.fe.signals.push_back(signal);
     set_snapshot_threshold(20);
 
-    // 2 ms capture, reset about half way
-    acq_args(args, 30, DescL1ca, 15, 1, 0, 1023, 2, 1, doppler_word(-1000.0), doppler_word(500.0),
+    // 1 ms capture, reset about half way
+    acq_args(args, 30, DescL1ca, 15, 1, 0, 1023, 1, 1, doppler_word(-1000.0), doppler_word(500.0),
              3);
     push_acq(args, id);
-    env.wait_samples(40920 + rng.below(20000));
+    env.wait_samples(20460 + rng.below(10000));
     front_end_reset();
     wait_acq_ack(id, ACK_CAPTURE_ERROR, "ACQ with a front-end reset in its capture");
     env.core_cycles(100);
     expect_snapshot_valid(0, "after the capture error");
 
-    acq_args(args, 31, DescL1ca, 15, 1, 0, 1023, 2, 1, doppler_word(-1000.0), doppler_word(500.0),
+    acq_args(args, 31, DescL1ca, 15, 1, 0, 1023, 1, 1, doppler_word(-1000.0), doppler_word(500.0),
              3, 0, 1);
     acq(args, ACK_BAD_STATE, "ACQ with reuse after the capture error", reuse_id);
 
     // A fresh capture works, checked against the model and the signal
     align_to_block(capture_guess);
     folded = chip_at(signal, capture_guess);
-    acq_args(args, 32, DescL1ca, 15, 1, 0, 1023, 2, 1, doppler_word(-1000.0), doppler_word(500.0),
+    acq_args(args, 32, DescL1ca, 15, 1, 0, 1023, 1, 1, doppler_word(-1000.0), doppler_word(500.0),
              3, 0, 0, 1, (folded - 8 + 1023) % 1023, 16);
     acq(args, ACK_OK, "fresh ACQ after the reset", fresh_id);
     wait_acq_record(fresh_id, "fresh ACQ after the reset");
@@ -1255,9 +1291,10 @@ class ppy_tb_test_acq_fe_reset extends ppy_tb_search_test;
     expect_snapshot_valid(1, "after the fresh capture");
 
     // A front-end reset leaves a gap block, which ends a search in its passes with the gap flag
-    // and takes the snapshot and the result table with it
+    // and takes the snapshot and the result table with it. The search reuses the fresh snapshot,
+    // so its passes start at once.
     acq_args(args, 33, DescL1ca, 15, 1, 0, 1023, 1, 1, doppler_word(-3000.0), doppler_word(250.0),
-             24);
+             24, 0, 1);
     acq(args, ACK_OK, "ACQ with a front-end reset in its passes", passes_id);
     env.core_cycles(30_000);
     front_end_reset();
@@ -1275,7 +1312,8 @@ class ppy_tb_test_acq_fe_reset extends ppy_tb_search_test;
   endtask
 endclass
 
-// ABORT while a new capture overwrites a valid snapshot, and ABORT during the passes
+// ABORT while a new capture overwrites a valid snapshot, and ABORT during the passes. As in
+// acq_fe_reset the searches use the 10.23 Mcps descriptor to keep the captures short.
 class ppy_tb_test_acq_abort_capture extends ppy_tb_search_test;
   function new(ppy_tb_env test_env);
     super.new(test_env);
@@ -1299,47 +1337,40 @@ class ppy_tb_test_acq_abort_capture extends ppy_tb_search_test;
     env.set_ctrl(0, 1);
     random_code(code, 1023);
     env.load_code(16, code);
-    signal = make_signal(
-        code,
-        MOD_BPSK,
-        L1ChipRate,
-        L1Carrier,
-        L1caIf,
-        900.0,
-        48.0,
-        env.fe.core_time + 64'(rng.below(
-            40920))
-    );
+    signal = make_signal(code, MOD_BPSK, L5ChipRate, 0.0, 0.7e6, 900.0, 58.0,
+                         env.fe.core_time + 64'(rng.below(4092)));
     env.fe.signals.push_back(signal);
-    set_snapshot_threshold(20);
+    set_snapshot_threshold(2);
 
     // A valid snapshot and result first
     align_to_block(capture_guess);
     folded = chip_at(signal, capture_guess);
-    acq_args(args, 40, DescL1ca, 16, 1, 0, 1023, 2, 1, doppler_word(500.0), doppler_word(500.0), 3,
+    acq_args(args, 40, DescFixed, 16, 1, 0, 1023, 2, 1, doppler_word(500.0), doppler_word(500.0), 3,
              0, 0, 1, (folded - 8 + 1023) % 1023, 16);
     acq(args, ACK_OK, "first ACQ", first_id);
     wait_acq_record(first_id, "first ACQ");
     expect_snapshot_valid(1, "after the first capture");
 
-    // A second capture overwrites it and is aborted part way
-    acq_args(args, 41, DescL1ca, 16, 1, 0, 1023, 2, 1, doppler_word(500.0), doppler_word(500.0), 3);
+    // A second capture overwrites it and is aborted part way, at least a block into its 8,184
+    // samples
+    acq_args(args, 41, DescFixed, 16, 1, 0, 1023, 2, 1, doppler_word(500.0), doppler_word(500.0),
+             3);
     push_acq(args, second_id);
-    env.wait_samples(2048 + 20460 + rng.below(30000));
+    env.wait_samples(2048 + rng.below(4000));
     args = '{default: 0};
     env.command(OP_ABORT, args, ACK_OK, ack, "ABORT during the overwrite");
     wait_acq_ack(second_id, ACK_ABORTED, "ACQ aborted in its capture");
     expect_snapshot_valid(0, "after ABORT during the overwrite");
-    acq_args(args, 42, DescL1ca, 16, 1, 0, 1023, 2, 1, doppler_word(500.0), doppler_word(500.0), 3,
+    acq_args(args, 42, DescFixed, 16, 1, 0, 1023, 2, 1, doppler_word(500.0), doppler_word(500.0), 3,
              0, 1);
     acq(args, ACK_BAD_STATE, "ACQ with reuse after the ABORT", reuse_id);
 
     // The earlier result is still in the table
-    trk_from_acq_args(args, channel, DescL1ca, 40, 0, 4, 8, 1, 120, 40, 40);
+    trk_from_acq_args(args, channel, DescFixed, 40, 0, 4, 8, 1, 120, 40, 40);
     env.command(OP_TRK, args, ACK_OK, ack, "TRK from the result before the ABORT");
 
     // ABORT after the capture ended: a truncated record that leaves no result
-    acq_args(args, 43, DescL1ca, 16, 1, 0, 1023, 1, 1, doppler_word(-3000.0), doppler_word(250.0),
+    acq_args(args, 43, DescFixed, 16, 1, 0, 1023, 1, 1, doppler_word(-3000.0), doppler_word(250.0),
              24);
     acq(args, ACK_OK, "ACQ stopped in its passes", passes_id);
     env.core_cycles(50_000);
@@ -1356,7 +1387,7 @@ class ppy_tb_test_acq_abort_capture extends ppy_tb_search_test;
       if (!irq_status[5])
         $error("IRQ_STATUS.ACQ_DONE clear after the REC_ACQ of an aborted search");
     end
-    trk_from_acq_args(args, (channel + 1) % env.num_channels, DescL1ca, 43, 0, 4, 8, 1, 120, 40,
+    trk_from_acq_args(args, (channel + 1) % env.num_channels, DescFixed, 43, 0, 4, 8, 1, 120, 40,
                       40);
     env.command(OP_TRK, args, ACK_TAG_NOT_FOUND, ack, "TRK from the truncated search");
   endtask
@@ -1388,22 +1419,15 @@ class ppy_tb_test_acq_fields extends ppy_tb_search_test;
     env.set_ctrl(0, 1);
     random_code(code, 1023);
     env.load_code(17, code);
-    signal = make_signal(
-        code,
-        MOD_BPSK,
-        L1ChipRate,
-        L1Carrier,
-        L1caIf,
-        -200.0,
-        48.0,
-        env.fe.core_time + 64'(rng.below(
-            40920))
-    );
+    signal = make_signal(code, MOD_BPSK, L5ChipRate, 0.0, 0.7e6, -200.0, 58.0,
+                         env.fe.core_time + 64'(rng.below(4092)));
     env.fe.signals.push_back(signal);
-    set_snapshot_threshold(20);
+    set_snapshot_threshold(2);
 
-    // A valid base that each case breaks in one field
-    acq_args(base, 0, DescL1ca, 17, 1, 0, 1023, 1, 1, doppler_word(-500.0), doppler_word(500.0), 3);
+    // A valid base that each case breaks in one field. It names the 10.23 Mcps descriptor, whose
+    // 0.1 ms code period keeps the captures short.
+    acq_args(base, 0, DescFixed, 17, 1, 0, 1023, 1, 1, doppler_word(-500.0), doppler_word(500.0),
+             3);
 
     // Descriptor
     args = base;
@@ -1620,7 +1644,7 @@ class ppy_tb_test_acq_handoff_spc1 extends ppy_tb_search_test;
     trk_from_acq_args(args, channel, DescL1ca, 60, 0, 4, 8, 1, 120, 40, 40);
     env.command(OP_TRK, args, ACK_OK, ack, "TRK from tag 60 peak 0");
     check_latched_phase(channel, signal, ack, "spc 1 handoff");
-    wait_dumps(channel, 5, 4_000_000);
+    wait_dumps(channel, 4, 4_000_000);
     check_prompt_power(channel, 3, 1023 * 40, "spc 1 handoff");
   endtask
 endclass
@@ -1631,7 +1655,10 @@ endclass
 // handoff must land within a quarter chip of the generator's phase at S0, both in the model and
 // in the channel's latched code phase. The signals are strong (60 dB-Hz, four noncoherent
 // intervals) because at 53 dB-Hz the neighbouring cells of a peak at spc 1 are buried in noise
-// and the refinement goes the wrong way often enough to reach 0.24 chip.
+// and the refinement goes the wrong way often enough to reach 0.24 chip. At spc 2 one interval at
+// 66 dB-Hz does as well from a quarter of the snapshot. At spc 1 it does not, because the other
+// seven codes then leave their cross-correlation in the cells without the averaging over four
+// intervals, which moved one handoff by 0.242 chip.
 //
 // With near_wrap every code sits within a chip before the end of its period, at 1,022 chips
 // plus q/8, and the window runs on past chip 0. At spc 1 the correction back to S0 is 0.49
@@ -1654,6 +1681,8 @@ class ppy_tb_test_acq_handoff_sweep extends ppy_tb_search_test;
 
   task automatic body();
     localparam int Codes = 8;
+    int nnc = spc_code == 0 ? 4 : 1;
+    real cn0_dbhz = spc_code == 0 ? 60.0 : 66.0;
     bit codes[Codes][];
     ppy_tb_signal signals[Codes];
     bit [31:0] args[6];
@@ -1679,14 +1708,14 @@ class ppy_tb_test_acq_handoff_sweep extends ppy_tb_search_test;
       real lanes = (real'(q) + 0.1 * rng.uniform()) / 8.0;
       chips[q] = near_wrap ? 1022 : 20 + rng.below(980);
       signals[q] = make_signal(codes[q], MOD_BPSK, L1ChipRate, L1Carrier, L1caIf,
-                               real'(rng.range(-300, 300)), 60.0, start);
+                               real'(rng.range(-300, 300)), cn0_dbhz, start);
       signals[q].chips_at_zero += real'(chips[q]) + lanes / real'(spc);
       env.fe.signals.push_back(signals[q]);
     end
 
     for (int q = 0; q < count; q++) begin
       string what = $sformatf("spc %0d code %0d", spc, q);
-      acq_args(args, 120 + q, DescL1ca, 40 + q, spc_code, 0, 1023, 4, 1, doppler_word(-500.0),
+      acq_args(args, 120 + q, DescL1ca, 40 + q, spc_code, 0, 1023, nnc, 1, doppler_word(-500.0),
                doppler_word(500.0), 3, 0, q != 0, 1, chips[q] - 8, 16);
       acq(args, ACK_OK, {"ACQ ", what}, ids[q]);
       wait_acq_record(ids[q], {"ACQ ", what});
@@ -1796,11 +1825,11 @@ function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
       return acq_bpsk;
     end
     "acq_fold2": begin
-      acq_fold = new(env, 1);
+      acq_fold = new(env, 1, 1024);
       return acq_fold;
     end
     "acq_fold4": begin
-      acq_fold = new(env, 2);
+      acq_fold = new(env, 2, 4092);
       return acq_fold;
     end
     "acq_bin_edge": begin
