@@ -12,6 +12,7 @@ module ppy_corr_carrier_nco
     input logic core_rst_n,
 
     input logic load,
+    input logic index_enable,
     // The slot struct is shared by all stages and this one reads part of it.
     // verilator lint_off UNUSEDSIGNAL
     input slot_setup_t setup,
@@ -74,8 +75,17 @@ module ppy_corr_carrier_nco
     end
   end
 
-  // Table index of each sample, every clock like the wipe
-  always_ff @(posedge core_clk) begin
+  // Table index of each sample, on the wipe's gated clock
+  logic index_clk;
+
+  ppy_clock_gate u_index_gate (
+      .clk        (core_clk),
+      .enable     (index_enable),
+      .test_enable(1'b0),
+      .gated_clk  (index_clk)
+  );
+
+  always_ff @(posedge index_clk) begin
     phase_index[0] <= base_phase[PHASE_W-1-:TABLE_INDEX_W];
     for (int n = 1; n < SAMPLES_PER_WORD; n++) begin
       phase_index[n] <= TABLE_INDEX_W'(ripple_sum(RIPPLE_W'(base_phase), RIPPLE_W'(steps[n]), 1'b0)

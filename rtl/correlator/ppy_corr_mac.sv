@@ -13,6 +13,7 @@ module ppy_corr_mac
   import ppy_corr_pkg::*;
 (
     input logic core_clk,
+    input logic enable,
 
     input logic signed [SAMPLES_PER_WORD-1:0][         WIPED_W-1:0] wiped_i,
     input logic signed [SAMPLES_PER_WORD-1:0][         WIPED_W-1:0] wiped_q,
@@ -70,7 +71,18 @@ module ppy_corr_mac
     end
   end
 
-  // Shared values of the group. Like the wipe, the stages load every clock.
+  // Both stages load on every clock of a slot's groups, behind the same kind
+  // of clock gate as the wipe
+  logic datapath_clk;
+
+  ppy_clock_gate u_gate (
+      .clk        (core_clk),
+      .enable     (enable),
+      .test_enable(1'b0),
+      .gated_clk  (datapath_clk)
+  );
+
+  // Shared values of the group
   logic signed [1:0][SAMPLES_PER_WORD-1:0][WIPED_W-1:0] values;
   logic signed [1:0][PAIRS-1:0][PAIR_W-1:0] pair_sums;
   logic signed [1:0][GROUP_SUM_W-1:0] whole;
@@ -81,7 +93,7 @@ module ppy_corr_mac
   logic [PAIRS-1:0] leading_pair;
   logic leading_odd;
 
-  always_ff @(posedge core_clk) begin
+  always_ff @(posedge datapath_clk) begin
     for (int part = 0; part < 2; part++) begin
       logic signed [SAMPLES_PER_WORD-1:0][WIPED_W-1:0] value;
       logic signed [PAIRS-1:0][PAIR_W-1:0] pair_sum;
@@ -118,7 +130,7 @@ module ppy_corr_mac
   // e is 1, which is taken from the shared W - 2x of the leading part. Every
   // sum fits GROUP_SUM_W bits, so the adds can wrap at that width. In a group
   // without an epoch the leading sum is W and is never used.
-  always_ff @(posedge core_clk) begin
+  always_ff @(posedge datapath_clk) begin
     for (int part = 0; part < 2; part++) begin
       for (int tap = 0; tap < NUM_TAPS; tap++) begin
         logic [SAMPLES_PER_WORD-1:0] flip;

@@ -9,6 +9,7 @@ module ppy_corr_wipe
   import ppy_corr_pkg::*;
 (
     input logic core_clk,
+    input logic enable,
 
     input logic [          WORD_W-1:0]                    sample_word,
     input logic [SAMPLES_PER_WORD-1:0][TABLE_INDEX_W-1:0] phase_index,
@@ -55,8 +56,18 @@ module ppy_corr_wipe
                                subtract));
   endfunction
 
-  // The register loads every clock. Its input holds between slots and only
-  // valid groups are ever accumulated, so it needs no enable.
+  // The register loads on every clock of a slot's groups and sits behind a
+  // clock gate between them. Only valid groups are ever accumulated, so it
+  // needs no other enable.
+  logic datapath_clk;
+
+  ppy_clock_gate u_gate (
+      .clk        (core_clk),
+      .enable     (enable),
+      .test_enable(1'b0),
+      .gated_clk  (datapath_clk)
+  );
+
   for (genvar n = 0; n < SAMPLES_PER_WORD; n++) begin : g_sample
     logic [SAMPLE_CODE_W-1:0] code_i;
     logic [SAMPLE_CODE_W-1:0] code_q;
@@ -95,7 +106,7 @@ module ppy_corr_wipe
     logic negate_i_q;
     logic negate_q_q;
 
-    always_ff @(posedge core_clk) begin
+    always_ff @(posedge datapath_clk) begin
       wiped_i_q <= add_or_subtract(scale(magnitude_i, cosine), scale(magnitude_q, sine),
                                    sign[0] ^ sign[1]);
       wiped_q_q <= add_or_subtract(scale(magnitude_q, cosine), scale(magnitude_i, sine),

@@ -237,6 +237,13 @@ module ppy_correlator
     end
   end
 
+  // The wipe, its table index and the tap sums run on a gated clock while any
+  // group is in flight. At 8 channels that is about a tenth of the block.
+  logic datapath_enable;
+
+  assign datapath_enable = fetch_valid || read_valid || select_valid || sign_valid ||
+                           tree_valid || accum_valid;
+
   // Buffer words are fetched a clock ahead of the read stage, because the
   // ingress registers each word before it leaves.
   assign corr_ingress_read_en = fetch_run;
@@ -253,17 +260,19 @@ module ppy_correlator
   logic [SAMPLES_PER_WORD-1:0] negate_q;
 
   ppy_corr_carrier_nco u_carrier_nco (
-      .core_clk   (core_clk),
-      .core_rst_n (core_rst_n),
-      .load       (slot_valid && slot_time == SLOT_TIME_W'(CARRIER_LOAD_CLOCK)),
-      .setup      (setup),
-      .phase_index(phase_index),
-      .end_phase  (end_phase),
-      .end_cycles (end_cycles)
+      .core_clk    (core_clk),
+      .core_rst_n  (core_rst_n),
+      .load        (slot_valid && slot_time == SLOT_TIME_W'(CARRIER_LOAD_CLOCK)),
+      .index_enable(datapath_enable),
+      .setup       (setup),
+      .phase_index (phase_index),
+      .end_phase   (end_phase),
+      .end_cycles  (end_cycles)
   );
 
   ppy_corr_wipe u_wipe (
       .core_clk   (core_clk),
+      .enable     (datapath_enable),
       .sample_word(ingress_corr_read_data),
       .phase_index(phase_index),
       .wiped_i    (wiped_i),
@@ -334,6 +343,7 @@ module ppy_correlator
 
   ppy_corr_mac u_mac (
       .core_clk   (core_clk),
+      .enable     (datapath_enable),
       .wiped_i    (wiped_i),
       .wiped_q    (wiped_q),
       .negate_i   (negate_i),
