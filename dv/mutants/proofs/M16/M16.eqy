@@ -6,6 +6,7 @@
 # that hold the scout need more than a short induction and go to PDR.
 
 [gold]
+read_liberty -lib macros/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 read_liberty -lib macros/fakeregfile_128x64.lib
 read_liberty -lib macros/fakeregfile_64x64.lib
 read_liberty -lib macros/fakeregfile_32x46.lib
@@ -16,6 +17,7 @@ flatten
 opt_clean
 
 [gate]
+read_liberty -lib macros/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 read_liberty -lib macros/fakeregfile_128x64.lib
 read_liberty -lib macros/fakeregfile_64x64.lib
 read_liberty -lib macros/fakeregfile_32x46.lib

@@ -5,6 +5,7 @@
 # epoch, so every partition that sees the position also sees that decision.
 
 [gold]
+read_liberty -lib macros/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 read_liberty -lib macros/fakeregfile_128x64.lib
 read_liberty -lib macros/fakeregfile_64x64.lib
 read_liberty -lib macros/fakeregfile_32x46.lib
@@ -15,6 +16,7 @@ flatten
 opt_clean
 
 [gate]
+read_liberty -lib macros/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 read_liberty -lib macros/fakeregfile_128x64.lib
 read_liberty -lib macros/fakeregfile_64x64.lib
 read_liberty -lib macros/fakeregfile_32x46.lib
