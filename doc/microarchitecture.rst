@@ -546,9 +546,12 @@ an epoch. Every group sum
 is at most 8 × 330 in magnitude (15 × (14 + 8) is the largest wiped value),
 so 13 bits hold it exactly and the sums wrap at that width without error.
 
-The registers of the wipe, the tap selection, the MAC and the carrier table
-index load every clock. Their inputs hold between slots, and only the
-groups of a running slot are ever accumulated, so they need no enable.
+The registers of the wipe, the MAC and the carrier table index sit on
+clocks from ``ppy_clock_gate``, enabled while any of the six datapath stage
+valids from fetch to accumulate is set. At 8 channels that is about a tenth
+of the block, and it saves the power of a datapath that would otherwise
+load every clock. Every group that is accumulated still passes the same
+registers on the same clocks, so the sums do not change.
 
 The replica window (``ppy_corr_replica``) is nine groups (72 bits), four on
 either side of the group being correlated, so every tap up to 31 samples

@@ -72,7 +72,7 @@ and `doc/design_review.rst` lists the review findings with their tests.
 | `make test` | every unit and top-level test of `dv/tests/cases/suite.txt` (directed tests, twelve constrained-random runs, the search targets), ending with `N passed, M failed` |
 | `make elab` | Yosys reads the full design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy and runs its test, and runs the equivalence proof of each survivor |
-| `make formal` | SymbiYosys proofs of the ingress FIFO (including progress), command queue, register push, loops dump FIFO, code memory arbiter, record path and sync pool ownership |
+| `make formal` | SymbiYosys proofs of the ingress FIFO (including progress), command queue, register push, loops dump FIFO, code memory arbiter, record path, and the sync pool's ownership and engine reads |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points |
 | `make load`, `make search-targets`, `make sync-rate`, `make pll-variance`, `make test-loops-*`, `make loop-response` | the measured targets below |
 | `make tb-long-sync_l5q_real`, `make tb-long-sync_e5aq_real`, `make tb-long-sync_l1c_full` | sync at real code lengths, too long for CI |
@@ -83,9 +83,12 @@ and `doc/design_review.rst` lists the review findings with their tests.
 The test command is `make test`. CI (`.ci/run`) runs lint, elab, formal,
 test, coverage and mutants. It runs the tests as `make test TB_COVERAGE=1`,
 which runs the same tests on the coverage builds and leaves their data for
-`make coverage COV_REUSE=1`, so every top-level test runs once. Compiled
-objects are cached with ccache, so a mutant build compiles only what its
-fault changes. The top-level models are compiled at -O2 (8 channels) and
+`make coverage COV_REUSE=1`, so every top-level test runs once. The search
+and sync unit tests also run on their coverage builds there, and only the
+RTL is instrumented. Compiled objects are cached with ccache, so a mutant
+build compiles only what its fault changes. A mutant that survives the
+first run of its test goes to its equivalence proof, and the whole test
+runs only if that proof fails. The top-level models are compiled at -O2 (8 channels) and
 -O1 (48 channels) and verilated with `--no-sched-zero-delay`, so a `#0`
 reached at run time stops a test with a ZERODLY error. CI needs Verilator, slang, Yosys with eqy and SymbiYosys, z3,
 ccache, and `FLOW_HOME` pointing at the OpenROAD flow with the ASAP7
@@ -106,7 +109,7 @@ platform.
 | TMBOC DLL noise bandwidth, early spacing 0.025 and 0.05 chip, Bn·T 0.032, 0.2 and 0.5 | within 3% of Bn | 1.000 to 1.011 of Bn | `make test-loops-tmboc-spacing` |
 | PLL and DLL noise bandwidth with the one-block update lag, 31.875 Hz on 2,046 samples and at 1 ms | within 3% of Bn | PLL 0.993 to 1.002, DLL 1.004 to 1.027 of Bn without noise, DLL 1.000 and 1.002 with a 0.01 chip dither | `make test-loops-update-lag` |
 | carrier word after a bandwidth RECFG cut 1 ms into a 20 ms and a 100 ms interval, 51 Hz/s | within the run without the RECFG (0.0081 Hz and 0.0210 Hz) | 0.0024 Hz and 0.0047 Hz | `make test-loops-truncated-swap` |
-| handoff code phase, BPSK, sub-lane offsets | within a quarter chip | 0.136 chip at spc 1, 0.053 chip at spc 2, 0.129 chip across the code wrap (largest) | `make tb-acq_handoff_sweep1`, `make tb-acq_handoff_sweep2`, `make tb-acq_handoff_wrap` |
+| handoff code phase, BPSK, sub-lane offsets | within a quarter chip | 0.136 chip at spc 1, 0.073 chip at spc 2, 0.129 chip across the code wrap (largest) | `make tb-acq_handoff_sweep1`, `make tb-acq_handoff_sweep2`, `make tb-acq_handoff_wrap` |
 | line and branch coverage of the RTL | 90% | 98.3% of lines, 98.1% of branches; 272 of 504 cover-point bins hit, 123 excluded as unable to occur with a reason each | `make coverage` |
 | search cost a lane, 64 to 128 lanes | at most 600 cells | 554.4 cells ((187,425 - 151,944) / 64) | `make synth-unit UNIT=ppy_search UNIT_LANES=64` and `UNIT_LANES=128` |
 
@@ -167,7 +170,7 @@ Units on their own:
 
 | unit | size | worst setup slack | cells | make target |
 | --- | --- | --- | --- | --- |
-| ppy_correlator | 8 channels | +907.7 ps | 35,020 | `make synth-unit UNIT=ppy_correlator UNIT_CHANNELS=8 UNIT_LANES=64` |
+| ppy_correlator | 8 channels | +921.2 ps | 35,634 | `make synth-unit UNIT=ppy_correlator UNIT_CHANNELS=8 UNIT_LANES=64` |
 | ppy_loops | 8 channels | +536.1 ps | 38,965 | `make synth-unit UNIT=ppy_loops UNIT_CHANNELS=8 UNIT_LANES=64` |
 | ppy_loops | 48 channels | +643.9 ps | 39,024 | `make synth-unit UNIT=ppy_loops` |
 | ppy_host | 8 channels | +923.2 ps | 22,933 | `make synth-unit UNIT=ppy_host UNIT_CHANNELS=8 UNIT_LANES=64` |
@@ -176,7 +179,12 @@ Units on their own:
 | ppy_search | 64 lanes | +492.5 ps | 151,944 | `make synth-unit UNIT=ppy_search UNIT_LANES=64` |
 | ppy_search | 128 lanes | +393.9 ps | 187,425 | `make synth-unit UNIT=ppy_search UNIT_LANES=128` |
 
-The two search runs are of the lane array as released with the power banks
+The correlator row is of this release, whose wipe, carrier table index and
+tap sums are clock-gated between slot groups. The same run of the previous
+release gave 35,289 cells and +913.9 ps, so the gates cost 345 cells (1%)
+with the flop count unchanged; we have not found where the combinational
+cells come from. The top-level figures above predate the gates. The two
+search runs are of the lane array as released with the power banks
 in macros, but before the rest of the search was cut down, so the top-level
 figure above is the one for the released search. The 48-channel loops run
 and the two channel manager runs predate the TMBOC changes, which add one
@@ -267,7 +275,7 @@ the previous release's RTL and run outside CI.
   have.
 - `tb-loop_continuity` starts with the carrier phase aligned and compares
   the first update after each change with the run without the change.
-  Because the 38 Hz/s rate is still being absorbed during its 18 ms, the
+  Because the 38 Hz/s rate is still being absorbed during its 15 ms, the
   margin adds the word's frequency lag and the reference run's spread to
   the specified transients. From those margins it catches a phase step
   above 0.18 degrees at the tcoh 1 to 20 change and 1.8 degrees at 20 to
@@ -327,20 +335,29 @@ the previous release's RTL and run outside CI.
   flipped the sign of the refinement once. The sweeps in `make test` run at
   60 dB-Hz with nnc 4. The worked example of the code refinement in the
   microarchitecture is not run as a directed test.
-- The record path proofs are bounded. The order check (depth 22) reaches a
+- The record path proofs are bounded, because their checks compare and
+  match 32-bit counts that come round again after 2³² records, so as
+  written they hold only to a bound. The order check (depth 22) reaches a
   full record FIFO (step 6), both pointer wraps (steps 8 and 14) and the
-  RING_DONE wrap (step 20). The payload check (depth 15) reaches the full
-  FIFO and both pointer wraps but not the RING_DONE wrap. abc pdr gave no
-  result on the order within 20 minutes.
-- The command queue payload is proved unbounded only on a 4-entry copy of
-  the package. At 16 entries it is bounded at depth 18, which reaches the
-  full queue but no pointer wrap. Its slot-content invariants have no
-  Verilator counterpart, because the host build keeps the queue entries in
-  the macro model.
-- The sync pool check that the engine reads only regions it owns is bounded
-  at depth 30 (`sec_sync_pool:reads`). abc pdr proves the other seven pool
-  properties unbounded but gave no result on this one, and the pool
-  operation FIFO was not seen full within the depth.
+  RING_DONE wrap (step 20). The payload check runs at depth 15 twice: with
+  a 4-slot ring it reaches the full FIFO and both pointer wraps (step 14),
+  and with a 2-slot ring (`host_records:payload_ring2`) the full FIFO, the
+  write pointer wrap (step 8) and the RING_DONE wrap (step 14).
+- The command queue payload proof at 16 entries (`cmd_queue:payload`,
+  k-induction) has slot-content invariants with no Verilator counterpart,
+  because the host build keeps the queue entries in the macro model. The
+  pointer invariants that the proof uses are checked in simulation.
+- The proof that the sync engine reads only regions it owns
+  (`sec_sync_pool:reads`, k-induction) takes the seven pool ownership
+  properties as assumptions, which `sec_sync_pool:ownership` proves
+  unbounded. No proof or cover sees the pool operation FIFO full, because
+  prompts three clocks apart drain it first.
+- The equivalence proof of mutant M31 uses eqy's sat strategy, which has
+  reported a registered change as equivalent in the sync engine's proofs.
+  It has no control fault yet.
+- `make tb-lint` (Verilator `-Wall` on the testbench) reports 63 warnings
+  in the testbench. It is not part of CI, and the block's own lint is
+  clean.
 - Mutant M23 (a reset value in the search replica) cannot be seen at the
   search's ports and is caught by a reset-state check of internal signals in
   `test-search`. The proof of M21 covers 8 channels, not 48.
