@@ -29,6 +29,20 @@ test-code-mem: test-code-mem-build
 	$(BUILD)/unit/code_mem/Vppy_code_mem_tb $(RUN_FLAGS) +verilator+seed+1
 	$(BUILD)/unit/code_mem/Vppy_code_mem_tb $(RUN_FLAGS) +verilator+seed+7
 
+# C++ optimization of the models. Those that run for a second or two build without it,
+# which halves their build, and the longer ones build at -O1, which is faster to build than
+# the default -Os and runs as fast. The loops model spends tens of millions of clocks in the
+# lag and TMBOC runs, so it gets Verilator's and the compiler's slower optimizations, which
+# cut those runs by about a third for the same build time.
+test-host-build test-code-mem-build test-ram-wrappers-build: \
+  UNIT_VFLAGS += -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0"
+test-correlator-build test-chan-mgr-build: UNIT_VFLAGS += -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
+$(BUILD)/unit/loops/Vtb_loops: UNIT_VFLAGS += -O3 -MAKEFLAGS "OPT_FAST=-O3 OPT_GLOBAL=-O2"
+
+# The NumPy checks run on one thread. OpenBLAS otherwise starts a thread per core for every
+# small solve, which about doubles their CPU time for the same figures.
+export OPENBLAS_NUM_THREADS := 1
+
 # Loops, against the C++ reference of the loop arithmetic. The model is a file
 # target because four suite entries run it in parallel and must not rebuild
 # it over each other.
