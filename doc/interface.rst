@@ -460,9 +460,14 @@ record for that block, and the command is still acknowledged OK.
 
 A channel counts as running for a LATCH when its task has started by the
 latched sample. A channel whose TRK start block lies after the latch block
-is left out, and a re-tasked channel is latched with its old task. Until the
-correlator starts block 0 after a core reset, block 0 is the next block
-whose processing has not started.
+is left out, and a re-tasked channel is latched with its old task. When the
+latch block is the TRK's start block, the new task has started by the
+latched sample, and the record holds the new task's starting state and
+generation. A LATCH taken after a TRK of the same channel but before the
+start block can name either block, depending on when it is taken, and
+latches the old task in the block before the start block and the new task
+at the start block. Until the correlator starts block 0 after a core reset,
+block 0 is the next block whose processing has not started.
 
 For example, take LATCH commands for every channel pushed back to back, with
 four channels running, while block *b* is processed. The commands taken

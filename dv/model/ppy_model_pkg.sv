@@ -1359,8 +1359,21 @@ delta %0d is not below 2^31", cmd.id, index, cmd.start_block, cmd.args[4], delta
       st.sec_slot = 0;
       st.sec_len = 0;
 
-      latches.delete();
-      latches_covered.delete();
+      // A LATCH queued behind this TRK and taken early may still fall on the start block or
+      // later, where it latches the new task, so it stays open
+      begin
+        ppy_model_cmd kept[$];
+        foreach (latches[n])
+        if (latch_early.exists(latches[n].id) && must_block(latches[n].ack_time) >= cmd.start_block)
+          kept.push_back(latches[n]);
+        latches = kept;
+        kept.delete();
+        foreach (latches_covered[n])
+        if (latch_early.exists(latches_covered[n].id) &&
+            must_block(latches_covered[n].ack_time) >= cmd.start_block)
+          kept.push_back(latches_covered[n]);
+        latches_covered = kept;
+      end
       updates_due.delete();
       mode  = RUN;
       block = cmd.start_block;
@@ -1468,7 +1481,7 @@ shadow before block %0d", index, cmd.id, cmd.ack_time, shadow_kind.name(), b));
                 cancel_sync(cmd);
                 if (shadow_kind != SHADOW_RECFG) st.shadow_pending = 1'b0;
               end
-              take_latches_behind(b, cmd.start_block);
+              if (take_latches_behind(b, cmd.start_block, final_mode)) return 0;
               return 1;
             end
             if (cmd.start_block < b)
@@ -1714,19 +1727,30 @@ unchecked until the next TRK or STOP", index, cmd.id, cmd.opcode));
     endfunction
 
     // A re-tasked channel is latched with its old task, so a LATCH queued behind a TRK that has
-    // not started is taken now when its block surely lies before the TRK's start block
-    function void take_latches_behind(longint unsigned b, longint unsigned start);
+    // not started is taken now when its block may lie before the TRK's start block. A LATCH
+    // taken in the block before the start can still name the start block, so one whose window
+    // reaches it stays open into the new task (see start_task).
+    function bit take_latches_behind(longint unsigned b, longint unsigned start, bit final_mode);
+      // Block b waits for the ACK of a LATCH behind the TRK that may name it
+      if (!final_mode)
+        for (int n = cmd_next + 1; n < cmds.size(); n++)
+        if (cmds[n].opcode == OP_LATCH && !cmds[n].acked && !cmds[n].ack_lost &&
+            cmds[n].latch_includes(index) && first_block(cmds[n].push_time) <= b)
+          return 1'b1;
+
       for (int n = cmd_next + 1; n < cmds.size(); n++) begin
         ppy_model_cmd later = cmds[n];
         if (!later.acked) break;
+        if (later.opcode == OP_STOP && later.accepted()) break;
         if (later.opcode != OP_LATCH || !later.accepted() || latch_early.exists(later.id)) continue;
         if (mode == RUN && later.latch_includes(index) && must_block(later.ack_time) >= b &&
-            must_block(later.ack_time) < start) begin
+            first_block(later.push_time) < start) begin
           if (first_block(later.push_time) < b) latch_optional[later.id] = 1'b1;
           latches.push_back(later);
           latch_early[later.id] = 1'b1;
         end
       end
+      return 1'b0;
     endfunction
 
     // Advances by one step; returns 0 when nothing more can be done now
