@@ -110,7 +110,7 @@ platform.
 | PLL and DLL noise bandwidth with the one-block update lag, 31.875 Hz on 2,046 samples and at 1 ms | within 3% of Bn | PLL 0.993 to 1.002, DLL 1.004 to 1.027 of Bn without noise, DLL 1.000 and 1.002 with a 0.01 chip dither | `make test-loops-update-lag` |
 | carrier word after a bandwidth RECFG cut 1 ms into a 20 ms and a 100 ms interval, 51 Hz/s | within the run without the RECFG (0.0081 Hz and 0.0210 Hz) | 0.0024 Hz and 0.0047 Hz | `make test-loops-truncated-swap` |
 | handoff code phase, BPSK, sub-lane offsets | within a quarter chip | 0.136 chip at spc 1, 0.073 chip at spc 2, 0.129 chip across the code wrap (largest) | `make tb-acq_handoff_sweep1`, `make tb-acq_handoff_sweep2`, `make tb-acq_handoff_wrap` |
-| line and branch coverage of the RTL | 90% | 98.3% of lines, 98.1% of branches; 272 of 504 cover-point bins hit, 123 excluded as unable to occur with a reason each | `make coverage` |
+| line and branch coverage of the RTL | 90% | 98.3% of lines, 98.1% of branches; 295 of 504 cover-point bins hit, 123 excluded as unable to occur with a reason each | `make coverage` |
 | search cost a lane, 64 to 128 lanes | at most 600 cells | 554.4 cells ((187,425 - 151,944) / 64) | `make synth-unit UNIT=ppy_search UNIT_LANES=64` and `UNIT_LANES=128` |
 
 The FLL-assisted carrier loop has no target of its own. A 10 Hz PLL with a
@@ -243,18 +243,24 @@ the previous release's RTL and run outside CI.
   the ports' minimum delays the clock latency of the neighbouring unit would
   change a constraint and has not been done. The correlator, loops and
   search have not been laid out.
-- CI does not fit 60 minutes on two cores, and `taskset -c 0,1 bash .ci/run`
-  has not been run. On eight cores with one synthesis beside it, the whole
-  run took 56 minutes and 301 CPU-minutes (lint 70 s, elab 61 s, formal
-  108 s, test with its coverage builds 2,380 s, coverage 166 s, mutants
-  626 s), so two cores would need about two and a half hours. This
-  release's build changes (-O2 and `--no-sched-zero-delay` for the
-  top-level models, an unoptimized 512-lane search model) took about 17%
-  off each top-level test and 12 CPU-minutes off the search targets, but
-  eight new tests added more. A profile of a top-level test puts about half
-  of its time in the RTL, a third in the simulator's scheduler and trigger
-  evaluation, and a tenth in testbench processes that wake on every core
-  clock. Fitting needs shorter top-level runs and fewer mutant CPU-minutes.
+- CI does not fit 60 minutes on two cores. On six cores (`taskset -c 2-7
+  bash .ci/run` on a clean clone with an empty compiler cache, with a
+  two-core run beside it) the whole run passed in 50 minutes and 212
+  CPU-minutes: lint 71 s, elab 59 s (side by side), formal 79 s, test with
+  its coverage builds 2,332 s, coverage 5 s, mutants 511 s. Two cores
+  would need about 110 minutes. The run `taskset -c 0,1 bash .ci/run` of
+  the same code without the last model fix was started beside it and had
+  not finished when this release was made (lint 85 s, elab 80 s, formal
+  164 s). This release took the suite's runs from 212 to 134 CPU-minutes
+  (107 of them top-level tests): tests shortened where their length
+  repeated what another run covers, coverage counters on the RTL only,
+  the testbench's per-clock work moved into always blocks of the top, the
+  search and sync unit tests run once on their coverage builds, and clock
+  gates on the correlator's datapath (about a quarter off a tracking
+  test). The mutant step still takes about 43 CPU-minutes, of which the
+  six equivalence proofs take about 26 (M16 alone about 9). The Verilator
+  builds from a cold cache take about 25 CPU-minutes, and about 80% of a
+  top-level test's time is now the RTL's own evaluation.
 - PLL variance at 25 dB-Hz with a 2 Hz DLL is 1.190 (95% interval 1.157 to
   1.224) and 1.160 (1.139 to 1.182) times the formula against a 15% limit,
   at Doppler rates of 0 and -1 Hz/s (`make pll-variance`, listed as the
@@ -320,7 +326,7 @@ the previous release's RTL and run outside CI.
 - The channel manager's unit test expects BUSY for a RECFG committed in the
   same clock as a sync result, where the specification gives OK. No suite
   seed reaches that case.
-- 109 of the 381 cover-point bins that can occur are not hit: mid- and
+- 86 of the 381 cover-point bins that can occur are not hit: mid- and
   long-code SYNC with K above 2 or 1 (jobs too long for the suite), swaps
   whose epoch falls on a block start, some error statuses (such as
   `BAD_BANDWIDTH`, `BAD_REF_TIME` and the capture error) and resets during
