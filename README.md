@@ -250,9 +250,9 @@ the previous release's RTL and run outside CI.
   its coverage builds 2,332 s, coverage 5 s, mutants 511 s. The run
   `taskset -c 0,1 bash .ci/run` of the same code without the last model
   fix, beside it, took lint 85 s, elab 80 s, formal 164 s, test 5,084 s
-  and coverage 5 s, so it had spent 99 minutes when its mutant step began,
+  and coverage 5 s, so it had spent 89 minutes when its mutant step began,
   and that step had not finished when this release was made. With the
-  mutant step at about 43 CPU-minutes, two cores need about two hours.
+  mutant step at about 43 CPU-minutes, two cores need about 110 minutes.
   This release took the suite's runs from 212 to 134 CPU-minutes
   (107 of them top-level tests): tests shortened where their length
   repeated what another run covers, coverage counters on the RTL only,
