@@ -96,9 +96,12 @@ block lasts 25 us, or 10,240 core clocks.
 A sample that the core could not take is dropped at the front end, and the
 next sample that does arrive is marked with a gap. Dropped samples take no
 sample time. A block that contains a gap, or follows a front-end reset, is
-a gap block, and the first dump of every channel produced in or after a gap
-block carries the ``GAP`` flag. After a core reset the first block is a gap
-block when samples were dropped while the core was in reset.
+a gap block. Every task that runs in a gap block, including one that starts
+there, sets the ``GAP`` flag on its first dump in or after that block. The
+flag belongs to the task, so after a TRK that re-tasks the channel before
+that dump no dump carries it, unless the new task also runs in a gap block.
+After a core reset the first block is a gap block when samples were dropped
+while the core was in reset.
 
 Block schedule
 ~~~~~~~~~~~~~~
@@ -150,8 +153,21 @@ makes the checks that need no channel state (``BAD_OPCODE``,
 ``BAD_CHANNEL``, ``BAD_DESCRIPTOR``) and acknowledges a command that fails
 them itself. The delay from the CMD_PUSH write response to the commit
 depends on the commands ahead in the queue, on the manager's checks (39
-clocks for TRK, RECFG and SYNC, and the TRK arithmetic for a TRK) and on the
-held window, so it is bounded only by them.
+clocks for TRK, RECFG and SYNC, and the TRK arithmetic for a TRK), on the
+held window and on the landing of an earlier TRK. An accepted TRK lands
+when its settings are written into the channel. On an idle channel that is
+the first clock after the commit in which the channel is not held, and on a
+running channel it is after the held window of the channel's slot in the
+block before the start block. Until the previous accepted TRK has landed
+the manager takes no TRK and no RECFG, SYNC or STOP of that TRK's channel.
+The manager takes one command at a time and the dispatcher passes commands
+on in order, so the waiting command also holds back the next command for
+the manager and every command queued behind that one. Back-to-back TRKs
+that re-task running channels therefore commit about one a block, and a
+second TRK of a running channel re-tasks it only after the first task has
+started. On a channel that was idle, a second TRK that the manager takes in
+the block in which it took the first gets the same start block and replaces
+the first task, which then never runs.
 
 The ACK record carries the sample time read in the clock in which the host
 takes the acknowledgment into its record register. If the ingress takes a
@@ -186,7 +202,9 @@ This section defines the correlator sums bit-exactly. Sample *k* of a
 channel has carrier phase φ\ :sub:`k` (32 bits, cycles × 2\ :sup:`32`), a
 32-bit carrier cycle count, a code chip index c\ :sub:`k` (0 to len - 1), a
 32-bit chip fraction f\ :sub:`k`, a mask index m\ :sub:`k` (0 to 32) and a
-secondary index s\ :sub:`k`.
+secondary index s\ :sub:`k`. The step from sample *k* to *k* + 1 uses the
+carrier and code words in force at sample *k*, so the first sample of a
+block is reached with the previous block's words.
 
 Carrier. The 64-bit value {cycle count, φ} is increased by the sign-extended
 carrier frequency word once per sample. The wipe-off table is indexed by
@@ -205,9 +223,7 @@ I and Q, the wiped sample is
   wQ = Q · cos_table[i] - I · sin_table[i]
 
 Code. The code rate word is unsigned and below 2\ :sup:`31`. Once per sample
-f is increased by the rate. The step from sample *k* to *k* + 1 uses the
-words in force at sample *k*, so the first sample of a block is reached with
-the previous block's words. On a carry the chip index increments, the mask
+f is increased by the rate. On a carry the chip index increments, the mask
 index increments modulo 33, and when the chip index reaches len it returns
 to 0. A sample whose chip index returned to 0 in this step is a code epoch. The
 first sample of a channel is never an epoch, even at chip 0.
@@ -638,7 +654,7 @@ ACQ (0x01), ABORT (0x02) and SYNC (0x04)
    * - ACQ
      - ARG2, ARG3
      - 31:0
-     - first bin Doppler word (signed), bin step word
+     - first bin Doppler word (signed), bin step word (signed)
    * - ACQ
      - ARG4
      - 7:0, 8, 9, 10
@@ -661,11 +677,11 @@ search checks them and acknowledges them as the Search section describes, so
 an accepted ACQ is acknowledged only when its capture ends, and an ACQ that
 finds the search queue full is acknowledged ``BUSY``. The dispatcher holds an
 ACQ or ABORT only while the search is still checking the previous one, which
-takes a few clocks and never depends on a running search. ACQ and ABORT
-acknowledgments carry channel 0 and generation 0, and the acknowledgment of
-an ACQ carries its tag in the detail field. SYNC goes to the channel manager
-like TRK once its channel is below ``NUM_CHANNELS`` (``BAD_CHANNEL``), and the
-manager makes the other checks listed in Secondary code synchronization.
+takes a few clocks and never depends on a running search. ACQ, ABORT and
+LATCH acknowledgments carry channel 0 and generation 0. SYNC goes to the
+channel manager like TRK once its channel is below ``NUM_CHANNELS``
+(``BAD_CHANNEL``), and the manager makes the other checks listed in
+Secondary code synchronization.
 
 For example, when firmware pushes six ACQs and then a TRK of channel 3
 while the search is idle, the first ACQ starts at once and the next four fill
@@ -741,7 +757,7 @@ first clock after it rises.
      - beat 2: new carrier word 31:0, new code rate 63:32; beat 3: PLL discriminator 31:0, FLL discriminator 63:32; beat 4: DLL discriminator 31:0; beat 5: effective block 37:0
    * - SWAP (0x04)
      - swap epoch
-     - beat 2: shadow version 3:0, secondary-epoch condition 4
+     - beat 2: shadow version 3:0, secondary-epoch condition 4; flags 0
    * - LATCH (0x05)
      - latched sample
      - beat 2: carrier phase 31:0, cycle count 63:32; beat 3: code fraction 31:0, chip 45:32, secondary index 58:48; beat 4: carrier word 31:0, code rate 63:32; beat 5: period count 7:0; flags 0
@@ -798,11 +814,15 @@ Register map
 ------------
 
 Registers are 32 bits at word-aligned byte addresses, and address bits 1:0
-are ignored. An access to an address not in the table gets ``SLVERR`` and
-reads as 0. Reserved bits read as 0 and ignore writes. Write strobes select
-the bytes written in RW registers and W1C bits. ``CMD_PUSH`` and
-``CODE_DATA_HI`` act on any write whatever its strobes. A read that meets a
-write in the same clock is served after it and returns the written value.
+are ignored. Every register resets to 0, except the constants ``ID``,
+``VERSION`` and ``PARAMS``, and ``RING_SIZE_LOG2``, which resets to 4. An
+access to an address not in the table gets ``SLVERR`` and reads as 0. A
+write to a read-only register or field gets ``OKAY`` and has no effect, and
+``CMD_PUSH`` and ``CODE_DATA_HI`` read as 0. Reserved bits read as 0 and
+ignore writes. Write strobes select the bytes written in RW registers and
+W1C bits. ``CMD_PUSH`` and ``CODE_DATA_HI`` act on any write whatever its
+strobes. A read that meets a write in the same clock is served after it and
+returns the written value.
 
 .. list-table::
    :header-rows: 1
@@ -854,7 +874,7 @@ write in the same clock is served after it and returns the written value.
    * - 0x0048
      - ``CMD_PUSH``
      - WO
-     - 7:0 opcode; reads as 0
+     - 7:0 opcode
    * - 0x004C
      - ``CMD_STATUS``
      - RO
@@ -898,7 +918,7 @@ write in the same clock is served after it and returns the written value.
    * - 0x0088
      - ``BLOCK_CLOCKS``
      - RO
-     - 13:0 core clocks from the arrival of the last block to the end of its last slot, updated when that slot ends, 29:16 the largest such count since the core reset
+     - 13:0 core clocks from the most recent block's announcement (clock 1 of the block schedule) to the writeback of its last slot's context, 2 + 136 × (``NUM_CHANNELS`` - 1) + 151, updated two clocks after that writeback, 29:16 the largest such count since the core reset
    * - 0x0090
      - ``CODE_ADDR``
      - RW
@@ -922,7 +942,7 @@ write in the same clock is served after it and returns the written value.
    * - 0x0100 + 32\ *n*
      - ``DESC_CFG[n]``
      - RW
-     - 5:0 input samples per chip, 9:8 modulation (0 BPSK, 1 BOC(1,1), 2 TMBOC), 12 pilot
+     - 5:0 input samples per chip, 9:8 modulation (0 BPSK, 1 BOC(1,1), 2 TMBOC, 3 reserved and must not be written), 12 pilot
    * - 0x0104 + 32\ *n*
      - ``DESC_CHIP_RATE[n]``
      - RW
@@ -1191,7 +1211,8 @@ Post-passes
 ~~~~~~~~~~~
 
 Every valid peak gets a resolved phase and a refined Doppler. The post-passes
-use the descriptor's replica (σ as for a main pass) and never sideband wipe.
+use the descriptor's replica (σ of a pass that is not a sideband pass, also
+after a sideband search) and never sideband wipe.
 
 Unfolding, fold *L* > 1. One pass per valid peak, in peak order, at its bin
 (carrier *F*\ :sub:`b`, rate *R*\ :sub:`b`). The lanes form *L* chains of
@@ -1209,7 +1230,7 @@ Refinement. One pass for all valid peaks. The lanes form 16 groups of
 Φ\ :sub:`r` - (*E* / 2) × *R*\ :sub:`b` (mod len) with rate *R*\ :sub:`b` of
 the peak's bin, and its carrier word is
 *F*\ :sub:`b` + *D* × ((*o*\ :sub:`q` × step) >>> 3). For each peak the
-group with the largest *S* over its lanes wins (the lower *q* among equal
+group that holds the largest single-lane *S* wins (the lower *q* among equal
 values), and its *o* is the refinement offset. The refined Doppler word is
 dop\ :sub:`b` + ((*o* × step) >>> 3), which leaves at most an eighth of a
 step of error.
@@ -1672,14 +1693,13 @@ Both resets are asserted asynchronously and released synchronously.
 Front-end reset alone. The front-end side of the sample FIFO is cleared and
 samples are ignored while ``fe_rst_n`` is low. The core discards its partial
 block and reuses that block's number and sample times for the next complete
-block, which is a gap block, so every running channel's next dump carries
-``GAP``. A running capture is aborted. Registers, queues, channels and the
-ring are not affected.
+block, which is a gap block. A running capture is aborted. Registers,
+queues, channels and the ring are not affected.
 
 Core reset alone. Every channel returns to idle, every queue and the record
-FIFO are emptied, registers take their reset values, the sample time
-restarts at 0 at the first block after the reset and command IDs and
-sequence numbers restart at 0. The front end sees a full FIFO and drops
+FIFO are emptied, registers take their reset values, the code tables keep
+their contents, the sample time restarts at 0 at the first block after the
+reset and command IDs and sequence numbers restart at 0. The front end sees a full FIFO and drops
 samples while the core is in reset. No AXI channel is ready and no AXI
 master request is valid while ``core_rst_n`` is low, and no burst or
 response is left half done because ``core_rst_n`` is ARESETn of both ports.
@@ -1982,8 +2002,7 @@ A gain multiplies a discriminator *d* (s16) in state units as::
 
 Spacing factor. The DLL gains are multiplied by σ, which cancels the slope
 of the discriminator. It is about 2 - 2Δ for BPSK, 2/3 - 2Δ for BOC(1,1)
-and 66/179 - 2Δ for TMBOC, taken from the dump's ``modulation`` (the
-unused value 3 is taken as BOC(1,1)). With
+and 66/179 - 2Δ for TMBOC, taken from the dump's ``modulation``. With
 *p* = *d*\ :sub:`1` · (``code_rate`` >> 16), where *d*\ :sub:`1` is
 ``early_spacing``::
 
