@@ -1396,10 +1396,13 @@ Result table and handoff
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A REC_ACQ without the truncated flag enters a table of the last four
-results, replacing the oldest, and is found there by tag (the newest entry
-wins a duplicate tag). A core reset, a sample gap and an ABORT after the
-acknowledgment leave no result. For peak *i* of an entry the channel manager
-reads:
+results, replacing the oldest. A lookup names a tag and a peak and takes the
+newest entry with that tag. It returns not found when no entry has the tag
+or when the named peak of the newest entry is invalid, also when an older
+entry with the same tag holds a valid peak there. A core reset, a front-end
+reset and a sample gap empty the table. ABORT leaves the table as it stands,
+and a search that it stops after the acknowledgment enters nothing, because
+its record is truncated. For peak *i* of an entry the channel manager reads:
 
 .. list-table::
    :header-rows: 1
@@ -1424,8 +1427,7 @@ error. At *s* = 4 the lane alone leaves at most an eighth of a chip. For the
 example above, the refined Doppler word is 0x0001_9A00 + (0x0000_CD00 >>> 3)
 = 0x0001_B3A0, its code Doppler is 72, so *R*\ :sub:`in` = 0x0666_66AE and
 (*R*\ :sub:`in` × 39) >> 1 = 0x7CCC_D241. The handoff phase is then chip 500,
-fraction 0x4347_F0E7. A lookup of a missing tag or an invalid peak returns
-not found.
+fraction 0x4347_F0E7.
 
 Secondary sync
 --------------

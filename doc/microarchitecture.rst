@@ -1564,11 +1564,12 @@ A record without the truncated flag replaces the oldest entry, and the new
 entry takes the free slot while the oldest entry's slot becomes free. A
 truncated search leaves its values in the free slot, where the next search
 overwrites them, so no handoff value is ever copied. A lookup from the
-channel manager compares the tag against all four entries, newest first,
-and reads the store at the found entry's slot in the same clock, so it
-answers in the next clock. The manager only looks up while it holds a
-TRK, so a lookup can meet a table write in the same clock, and then sees
-the table as it was before that write.
+channel manager compares the tag against all four entries and picks the
+newest match on the tag alone. That entry's valid bit for the named peak
+then decides found, and the store is read at the entry's slot in the same
+clock, so the lookup answers in the next clock. The manager only looks up
+while it holds a TRK, so a lookup can meet a table write in the same clock,
+and then sees the table as it was before that write.
 
 Order with the other units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1603,7 +1604,7 @@ post-passes start and end with the lane array idle and are never scanned.
 
 ``make test-search`` runs the unit at 64 lanes against a NumPy reference
 written from the specification (``dv/unit/search/search_ref.py``), which
-checks every record, acknowledgment and handoff lookup, and all 334 checks
+checks every record, acknowledgment and handoff lookup, and all 410 checks
 pass. ``make search-targets`` measures the targets at 512 lanes, and its
 last figures are in the Passes and cycles section of the specification.
 

@@ -62,6 +62,7 @@ module ppy_search_results
   logic [$clog2(TABLE_DEPTH)-1:0] table_next_q;
   logic table_write;
   logic lookup_hit;
+  logic lookup_found;
   logic [$clog2(TABLE_DEPTH)-1:0] lookup_entry;
   logic lookup_read;
   logic [STORE_ADDR_W-1:0] lookup_addr;
@@ -174,24 +175,26 @@ module ppy_search_results
     end
   end
 
-  // Lookup, the newest entry wins a duplicate tag. The store is read in the
-  // request clock, so the answer still comes one clock later.
+  // Lookup. The newest entry of the tag is picked on the tag alone, and its
+  // valid bit for the named peak then decides found, so an older entry of the
+  // same tag is never answered. The store is read in the request clock, so
+  // the answer still comes one clock later.
   always_comb begin
     logic [$clog2(TABLE_DEPTH)-1:0] entry;
-    lookup_hit = 1'b0;
+    lookup_hit   = 1'b0;
     lookup_entry = '0;
     for (int age = TABLE_DEPTH; age >= 1; age--) begin
       entry = table_next_q - ($clog2(TABLE_DEPTH))'(age);
-      if (table_q[entry].valid && table_q[entry].tag == mgr_search_lookup_tag &&
-          table_q[entry].peak_valid[mgr_search_lookup_peak]) begin
+      if (table_q[entry].valid && table_q[entry].tag == mgr_search_lookup_tag) begin
         lookup_hit   = 1'b1;
         lookup_entry = entry;
       end
     end
   end
 
-  assign lookup_read = mgr_search_lookup_valid && lookup_hit;
-  assign lookup_addr = {entry_slot_q[lookup_entry], mgr_search_lookup_peak};
+  assign lookup_found = lookup_hit && table_q[lookup_entry].peak_valid[mgr_search_lookup_peak];
+  assign lookup_read  = mgr_search_lookup_valid && lookup_found;
+  assign lookup_addr  = {entry_slot_q[lookup_entry], mgr_search_lookup_peak};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,7 +202,7 @@ module ppy_search_results
       lookup_found_q <= 1'b0;
     end else begin
       search_mgr_lookup_valid <= mgr_search_lookup_valid;
-      if (mgr_search_lookup_valid) lookup_found_q <= lookup_hit;
+      if (mgr_search_lookup_valid) lookup_found_q <= lookup_found;
     end
   end
 

@@ -11,6 +11,8 @@ import numpy as np
 
 MASK32 = (1 << 32) - 1
 LOOKUP = 9  # testbench step that reads the handoff of all four peaks of a tag
+GAP = 10  # testbench step with a sample gap while the search is idle
+RESET = 11  # testbench step with a core reset while the search is idle
 COS = [16, 15, 14, 12, 10, 8, 5, 2, -2, -5, -8, -10, -12, -14, -15, -16,
        -16, -15, -14, -12, -10, -8, -5, -2, 2, 5, 8, 10, 12, 14, 15, 16]
 SIN = [COS[(i - 8) % 32] for i in range(32)]
@@ -356,6 +358,38 @@ def handoff(acq, peak):
     return total >> 32, total & MASK32, dop
 
 
+class ResultTable:
+    """The last four results without the truncated flag, found by tag, per the Result table and
+    handoff section. An entry is the tag, the ACQ, its valid peaks and S0."""
+    DEPTH = 4
+
+    def __init__(self):
+        self.entries = []
+
+    def enter(self, acq, peaks, s0):
+        self.entries.append((acq.tag, acq, peaks, s0))
+        del self.entries[:-self.DEPTH]
+
+    def clear(self):
+        self.entries = []
+
+    def newest(self, tag):
+        for entry in reversed(self.entries):
+            if entry[0] == tag:
+                return entry
+        return None
+
+    def lookup(self, tag, peak):
+        """Answer fields as the testbench logs them, or None for not found. The newest entry of
+        the tag decides, and its peak must be valid."""
+        entry = self.newest(tag)
+        if entry is None or peak >= len(entry[2]):
+            return None
+        acq, s0 = entry[1], entry[3]
+        chip, frac, dop = handoff(acq, entry[2][peak])
+        return [s0, acq.slot, acq.length, 0, chip, frac, dop]
+
+
 def value_field(v):
     e = max(0, bitlen(v) - 11)
     return (e << 11) | (v >> e)
@@ -423,7 +457,11 @@ def gen(out, lanes):
         snaps.append(words)
         return len(snaps) - 1
 
-    def acq_step(name, acq, snap=-1, expect='OK', record=None, event='none', delay=0):
+    table = ResultTable()
+    snapshot_s0 = [None]
+
+    def acq_step(name, acq, snap=-1, expect='OK', record=None, event='none', delay=0,
+                 result=None):
         steps.append(f"{name} 1 {' '.join(f'{a:08x}' for a in acq.args())} "
                      f"{acq.spc_in} {acq.modulation} {acq.ratio:08x} {acq.subcarrier:08x} "
                      f"{snap} {event} {delay}")
@@ -433,20 +471,39 @@ def gen(out, lanes):
             expected.append(f"ack {name} {ACK[expect]:02x}")
         if event == 'reset':
             expected.append(f"idle {name} {RESET_STATE}")
+        # The testbench's snapshot writer gives a capture the start 1,024 (7 + tag)
+        if expect == 'OK' and not acq.reuse:
+            snapshot_s0[0] = 1024 * (7 + acq.tag)
+        if result is not None:
+            record = record_words(*result, acq.tag)
+            table.enter(acq, result[0], snapshot_s0[0])
         if record is not None:
             expected.append(f"rec {name} " + ' '.join(f'{w:016x}' for w in record))
+        if event in ('gap', 'reset'):
+            table.clear()
 
-    def lookup_step(name, tag, acq=None, peaks=(), s0=None):
-        # An entry is found for every valid peak of the newest untruncated result of the tag
+    def lookup_step(name, tag, acq=None, peaks=None, s0=None):
+        # The optional result is the one the case means to find, held against the table model
         steps.append(f"{name} {LOOKUP} {tag:08x} 0 0 0 0 0 0 0 0 0 -1 none 0")
+        if acq is not None:
+            entry = table.newest(tag)
+            assert entry is not None and entry[1] is acq and entry[2] == peaks, name
+            assert s0 is None or entry[3] == s0, name
         for i in range(4):
-            if acq is not None and i < len(peaks):
-                spec = handoff(acq, peaks[i])
-                fixed = (f"{s0 if s0 is not None else 1024 * (7 + acq.tag):x} {acq.slot:x} "
-                         f"{acq.length:x} 0")
-                expected.append(f"look {name} {i} 1 {fixed} {spec[0]:x} {spec[1]:x} {spec[2]:x}")
-            else:
+            answer = table.lookup(tag, i)
+            if answer is None:
                 expected.append(f"look {name} {i} 0")
+            else:
+                expected.append(f"look {name} {i} 1 " + ' '.join(f'{v:x}' for v in answer))
+
+    def gap_step(name):
+        steps.append(f"{name} {GAP} 0 0 0 0 0 0 0 0 0 0 -1 none 0")
+        table.clear()
+
+    def reset_step(name):
+        steps.append(f"{name} {RESET} 0 0 0 0 0 0 0 0 0 0 -1 none 0")
+        expected.append(f"idle {name} {RESET_STATE}")
+        table.clear()
 
     # 1,023-chip BPSK, fold 1, three bins
     bits_a = load_code(0, 1023)
@@ -456,7 +513,7 @@ def gen(out, lanes):
     codes = make_signal(rng, bits_a, acq, n, 700, 0.0, 0.6)
     idx = snapshot(codes)
     peaks, noise, cells, passes = search(acq, bits_a, codes, lanes)
-    acq_step('bpsk_fold1', acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag),
+    acq_step('bpsk_fold1', acq, idx, 'OK', result=(peaks, noise, cells, passes),
              event='clock')
     # Every pass replays the N snapshot samples through the lane array
     expected.append(f'clock bpsk_fold1 {passes * n}')
@@ -474,7 +531,7 @@ def gen(out, lanes):
         idx = snapshot(codes)
         peaks, noise, cells, passes = search(acq, bits_b, codes, lanes)
         acq_step(f'boc_fold{1 << fold_log}', acq, idx, 'OK',
-                 record_words(peaks, noise, cells, passes, acq.tag))
+                 result=(peaks, noise, cells, passes))
         lookup_step(f'look_boc_fold{1 << fold_log}', acq.tag, acq, peaks)
 
     # Fold 2 and 4 with the true phase in each quarter or half of the code, window on the folded peak
@@ -491,7 +548,7 @@ def gen(out, lanes):
             idx = snapshot(codes)
             peaks, noise, cells, passes = search(acq, bits_b, codes, lanes)
             acq_step(f'fold{fold}_part{part}', acq, idx, 'OK',
-                     record_words(peaks, noise, cells, passes, acq.tag))
+                     result=(peaks, noise, cells, passes))
 
     # A signal half a bin from the nearest bins
     step = 0x80000
@@ -501,7 +558,7 @@ def gen(out, lanes):
     codes = make_signal(rng, bits_a, acq, n, 420, d * (step // 2) / 2 ** 32, 0.6)
     idx = snapshot(codes)
     peaks, noise, cells, passes = search(acq, bits_a, codes, lanes)
-    acq_step('bin_edge', acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
+    acq_step('bin_edge', acq, idx, 'OK', result=(peaks, noise, cells, passes))
     lookup_step('look_bin_edge', acq.tag, acq, peaks)
 
     # Signals between the refinement offsets of their bin, about a bin step of 1 / T apart:
@@ -519,7 +576,7 @@ def gen(out, lanes):
         codes = make_signal(rng, bits, acq, n, phase, d * where * step / 2 ** 32, 0.6)
         idx = snapshot(codes)
         peaks, noise, cells, passes = search(acq, bits, codes, lanes)
-        acq_step(name, acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
+        acq_step(name, acq, idx, 'OK', result=(peaks, noise, cells, passes))
         lookup_step(f'look_{name}', acq.tag, acq, peaks)
 
     # Peaks next to chip 0 and next to len, so the unfolding chains, the resolved phase and the
@@ -537,7 +594,7 @@ def gen(out, lanes):
         codes = make_signal(rng, bits_b, acq, n, phase, 0.0, 0.6)
         idx = snapshot(codes)
         peaks, noise, cells, passes = search(acq, bits_b, codes, lanes)
-        acq_step(name, acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
+        acq_step(name, acq, idx, 'OK', result=(peaks, noise, cells, passes))
         lookup_step(f'look_{name}', acq.tag, acq, peaks)
 
     # Codes of 3 chips and 1 chip at 63 input samples a chip and a large code Doppler, so the
@@ -551,7 +608,7 @@ def gen(out, lanes):
         codes = make_signal(rng, bits_c, acq, n, 1, 0.0, 0.6)
         idx = snapshot(codes)
         peaks, noise, cells, passes = search(acq, bits_c, codes, lanes)
-        acq_step(name, acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
+        acq_step(name, acq, idx, 'OK', result=(peaks, noise, cells, passes))
         lookup_step(f'look_{name}', acq.tag, acq, peaks)
 
     # Random fold, spc, modulation, window, bins and Doppler on a fixed seed
@@ -577,7 +634,7 @@ def gen(out, lanes):
         idx = snapshot(codes)
         peaks, noise, cells, passes = search(acq, bits_b, codes, lanes)
         acq_step(f'random{case}', acq, idx, 'OK',
-                 record_words(peaks, noise, cells, passes, acq.tag))
+                 result=(peaks, noise, cells, passes))
         lookup_step(f'look_random{case}', acq.tag, acq, peaks)
 
     # Sideband mode with a window, then a reuse of the same snapshot
@@ -588,12 +645,12 @@ def gen(out, lanes):
     codes = make_signal(rng, bits_b, acq, n, 200, 0.0, 0.5)
     idx = snapshot(codes)
     peaks, noise, cells, passes = search(acq, bits_b, codes, lanes)
-    acq_step('sideband', acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
+    acq_step('sideband', acq, idx, 'OK', result=(peaks, noise, cells, passes))
     acq2 = Acq(tag=0x302, slot=2, length=4092, spc_in=8, spc_log=2, fold_log=2, modulation=1,
                subcarrier=0x02000000, tcoh=1, nnc=1, first=-0x800, step=0x1000, bins=1,
                sideband=0, reuse=1, window=1, wstart=10, wlen=20)
     peaks, noise, cells, passes = search(acq2, bits_b, codes, lanes)
-    acq_step('reuse', acq2, -1, 'OK', record_words(peaks, noise, cells, passes, acq2.tag))
+    acq_step('reuse', acq2, -1, 'OK', result=(peaks, noise, cells, passes))
     lookup_step('look_reuse', acq2.tag, acq2, peaks, s0=1024 * (7 + acq.tag))
 
     # Field checks, in the order of the Commands table
@@ -690,7 +747,7 @@ def gen(out, lanes):
                                (f'race_second{delay}', second, 'none')):
             peaks, noise, cells, passes = search(a, bits_a, snaps_codes[bpsk_snapshot], lanes)
             acq_step(name, a, bpsk_snapshot, 'OK',
-                     record_words(peaks, noise, cells, passes, a.tag), event=event, delay=delay)
+                     result=(peaks, noise, cells, passes), event=event, delay=delay)
 
     # An ABORT while a new capture overwrites a valid snapshot: the snapshot is lost, the
     # result of the search before stays
@@ -698,7 +755,7 @@ def gen(out, lanes):
               window=1, wstart=650, wlen=100)
     peaks, noise, cells, passes = search(acq, bits_a, snaps_codes[bpsk_snapshot], lanes)
     acq_step('before_overwrite', acq, bpsk_snapshot, 'OK',
-             record_words(peaks, noise, cells, passes, acq.tag))
+             result=(peaks, noise, cells, passes))
     kept = (acq, peaks)
     overwrite = Acq(tag=0x621, length=1023, nnc=2, bins=1)
     acq_step('overwrite', overwrite, bpsk_snapshot, 'ABORTED', event='abort', delay=150)
@@ -721,7 +778,7 @@ def gen(out, lanes):
               window=1, wstart=600, wlen=200)
     peaks, noise, cells, passes = search(acq, bits_a, snaps_codes[bpsk_snapshot], lanes)
     acq_step('after_reset', acq, bpsk_snapshot, 'OK',
-             record_words(peaks, noise, cells, passes, acq.tag))
+             result=(peaks, noise, cells, passes))
     lookup_step('look_after_reset_search', acq.tag, acq, peaks)
 
     # Local maxima two cells apart at the end of a pass at spc 2: the last cell is near the one
@@ -741,7 +798,65 @@ def gen(out, lanes):
     else:
         raise RuntimeError('no window with near maxima at the end of the pass')
     peaks, noise, cells, passes = search(acq, bits_a, codes, lanes)
-    acq_step('near_last_cell', acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
+    acq_step('near_last_cell', acq, idx, 'OK', result=(peaks, noise, cells, passes))
+
+    # Duplicate tags, eviction and invalidation of the result table. Tag 0x800 enters first with
+    # four valid peaks and then with one, so its newest entry has peaks 1 to 3 invalid while an
+    # older entry of the tag still holds them, and those lookups must find nothing.
+    def table_acq(tag, **kw):
+        return Acq(tag=tag, slot=0, length=1023, spc_in=8, tcoh=1, nnc=2, **kw)
+
+    probe = table_acq(0x800)
+    s_, fold, d, t, n, pf, p0, npn = probe.derived(lanes)
+    codes = make_signal(rng, bits_a, probe, n, 300, 0.0, 0.6)
+    idx = snapshot(codes)
+
+    def table_search(name, acq, **kw):
+        result = search(acq, bits_a, codes, lanes)
+        acq_step(name, acq, idx, 'OK', result=result, **kw)
+        return result[0]
+
+    full = table_search('table_full', table_acq(0x800, first=-0x4000, step=0x4000, bins=2,
+                                                window=1, wstart=250, wlen=100))
+    assert len(full) == 4
+    table_search('table_other', table_acq(0x801, window=1, wstart=600, wlen=100))
+    one = table_search('table_one', table_acq(0x800, window=1, wstart=5, wlen=1))
+    assert len(one) == 1 and [e[2] for e in table.entries if e[0] == 0x800] == [full, one]
+    lookup_step('look_table_one', 0x800)
+    lookup_step('look_table_other', 0x801)
+
+    # ABORT after the acknowledgment leaves a truncated record and no entry, and the entries
+    # stay, so tag 0x800 still answers from its one-peak entry
+    acq_step('table_aborted', table_acq(0x800, bins=3, step=0x4000), idx, 'OK', [0, 0, 0, 0, 2],
+             event='abort', delay=20000)
+    expected.append('ack table_aborted_abort 00')
+    lookup_step('look_table_abort', 0x800)
+    lookup_step('look_table_abort_other', 0x801)
+
+    # Two more results push out the oldest entries, first the four-peak one of tag 0x800
+    table_search('table_third', table_acq(0x802, window=1, wstart=900, wlen=1))
+    table_search('table_evict1', table_acq(0x803, window=1, wstart=20, wlen=8))
+    assert full not in [e[2] for e in table.entries]
+    lookup_step('look_table_evict1', 0x800)
+    lookup_step('look_table_evict1_other', 0x801)
+    table_search('table_evict2', table_acq(0x804, window=1, wstart=400, wlen=8))
+    assert table.newest(0x801) is None
+    lookup_step('look_table_evict2_other', 0x801)
+    lookup_step('look_table_evict2_third', 0x802)
+
+    # A sample gap with the search idle empties the table. The search sees a front-end reset
+    # only as this gap from the ingress.
+    held = [e[0] for e in table.entries]
+    gap_step('table_gap')
+    for tag in held:
+        lookup_step(f'look_table_gap_{tag:x}', tag)
+
+    # So does a core reset, and a lookup in the first clock after it finds nothing
+    table_search('table_refill', table_acq(0x805, window=1, wstart=300, wlen=4))
+    reset_step('table_reset')
+    lookup_step('look_table_reset', 0x805)
+    table_search('table_after_reset', table_acq(0x805, window=1, wstart=280, wlen=40))
+    lookup_step('look_table_after_reset', 0x805)
 
     with open(f'{out}/codes.hex', 'w') as f:
         for addr in sorted(code_words):
@@ -840,7 +955,9 @@ def check(out):
                     words[5] &= (1 << 34) - 1
                     ok = words[:6] == want and words[6] == 0
                 else:
-                    ok = all(w == 0 for w in words[:4]) and words[6] == 6
+                    # A truncated record: no valid peak, and the flags given or truncated and gap
+                    flags = want[4] if len(want) == 5 else 6
+                    ok = all(w == 0 for w in words[:4]) and words[6] == flags
             detail = f'record {have} expected {e[2:]}'
         if ok:
             passed += 1

@@ -9,6 +9,8 @@ module tb_search #(
   localparam int MAX_SNAPS = 32;
   localparam int WATCHDOG = 4_000_000;
   localparam int LOOKUP_OPCODE = 9;
+  localparam int GAP_OPCODE = 10;
+  localparam int RESET_OPCODE = 11;
   localparam int ABORT_ID_BASE = 1000;
   localparam int IDLE_CLOCKS = 2000;
 
@@ -306,6 +308,30 @@ module tb_search #(
     host_search_cmd_valid = 1'b0;
   endtask
 
+  // Asserted between edges and released at a clock edge. The next step
+  // drives its request in the first clock after the release.
+  task automatic core_reset(string name, int delay);
+    repeat (delay) @(posedge core_clk);
+    @(negedge core_clk);
+    core_rst_n = 1'b0;
+    repeat (3) @(posedge core_clk);
+    core_rst_n <= 1'b1;
+    fork
+      begin
+        automatic string logged = name;
+        @(negedge core_clk);
+        log_reset_state(logged);
+      end
+    join_none
+  endtask
+
+  task automatic pulse_gap(int delay);
+    repeat (delay) @(posedge core_clk);
+    ingress_search_gap <= 1'b1;
+    @(posedge core_clk);
+    ingress_search_gap <= 1'b0;
+  endtask
+
   task automatic wait_idle();
     int quiet;
     quiet = 0;
@@ -335,6 +361,15 @@ module tb_search #(
       edges_before = lane_edges;
       if (step_opcode[step] == LOOKUP_OPCODE) begin
         lookup(step_name[step], tag);
+        continue;
+      end
+      if (step_opcode[step] == GAP_OPCODE) begin
+        pulse_gap(0);
+        wait_idle();
+        continue;
+      end
+      if (step_opcode[step] == RESET_OPCODE) begin
+        core_reset(step_name[step], 0);
         continue;
       end
       // Commands are driven and ready is sampled at the falling edge, where both are settled
@@ -367,29 +402,11 @@ module tb_search #(
         send_abort(step);
         holding = 1'b0;
       end
-      // Asserted between edges and released at a clock edge. The next step
-      // drives its request in the first clock after the release.
       if (step_event[step] == "reset") begin
-        repeat (step_delay[step]) @(posedge core_clk);
-        @(negedge core_clk);
-        core_rst_n = 1'b0;
-        repeat (3) @(posedge core_clk);
-        core_rst_n <= 1'b1;
-        fork
-          begin
-            automatic string name = step_name[step];
-            @(negedge core_clk);
-            log_reset_state(name);
-          end
-        join_none
+        core_reset(step_name[step], step_delay[step]);
         continue;
       end
-      if (step_event[step] == "gap") begin
-        repeat (step_delay[step]) @(posedge core_clk);
-        ingress_search_gap <= 1'b1;
-        @(posedge core_clk);
-        ingress_search_gap <= 1'b0;
-      end
+      if (step_event[step] == "gap") pulse_gap(step_delay[step]);
       if (step_opcode[step] == 2) holding = 1'b0;
       // The next command follows after a fixed delay instead of an idle unit
       if (step_event[step] == "follow") repeat (step_delay[step]) @(posedge core_clk);
