@@ -2,6 +2,10 @@
 # Runs every test named in a suite file and prints one closing count.
 # A test passes when its command exits 0, its log has a line "N passed, 0 failed" with N > 0,
 # and no count line with failures.
+# A test on the known-failures list is excused only when it ran to its count lines within the
+# time limit and every failure they count has a line of its own, "MISSED ..." with the figure of
+# a missed target or "test NAME FAILED" for a failing top-level case. Anything else, such as a
+# build failure, a crash, a fired assertion or any other failed check, is a FAIL.
 set -u
 suite=$1
 known=dv/tests/cases/known_failures.txt
@@ -15,10 +19,17 @@ run_one() {
   rm -f "$results/$name.time"
   { time timeout "${TEST_TIMEOUT:-1800}" make --no-print-directory "$target" >"$log" 2>&1; } 2>"$results/$name.cpu"
   code=$?
+  local counted stated
+  counted=$(awk 'match($0, /[0-9]+ passed, [0-9]+ failed/) {
+                   split(substr($0, RSTART, RLENGTH), count, " "); total += count[3] }
+                 END { print total + 0 }' "$log")
+  stated=$(grep -Ec '^MISSED |^test [^ ]+ FAILED' "$log")
   if [[ $code -eq 0 ]] &&
      grep -Eq '^[A-Za-z]*:? *[1-9][0-9]* passed, 0 failed' "$log" &&
      ! grep -Eq 'passed, [1-9][0-9]* failed' "$log"; then
     echo pass >"$results/$name.status"
+  elif [[ $code -ne 124 && $counted -gt 0 && $counted -eq $stated ]]; then
+    echo stated >"$results/$name.status"
   else
     echo fail >"$results/$name.status"
   fi
@@ -48,12 +59,15 @@ while read -r name target; do
   if [[ $status == pass ]]; then
     passed=$((passed + 1))
     [[ $listed == yes ]] && echo "PASS $name (listed as a known failure; it now passes)" || echo "PASS $name"
-  elif [[ $listed == yes ]]; then
+  elif [[ $listed == yes && $status == stated ]]; then
     expected=$((expected + 1))
     echo "KNOWN FAILURE $name (see the known issues; log in $results/$name.log)"
+    grep -E '^MISSED ' "$results/$name.log" | sed 's/^/    /'
   else
     failed=$((failed + 1))
-    echo "FAIL $name (log in $results/$name.log)"
+    [[ $listed == yes ]] &&
+      echo "FAIL $name (listed as a known failure, but it did not end on its stated failures; log in $results/$name.log)" ||
+      echo "FAIL $name (log in $results/$name.log)"
     tail -n 20 "$results/$name.log" | sed 's/^/    /'
   fi
 done <"$suite"

@@ -49,8 +49,8 @@ $(BUILD)/unit/loops/Vtb_loops: UNIT_VFLAGS += -O3 -MAKEFLAGS "OPT_FAST=-O3 OPT_G
 export OPENBLAS_NUM_THREADS := 1
 
 # Loops, against the C++ reference of the loop arithmetic. The model is a file
-# target because four suite entries run it in parallel and must not rebuild
-# it over each other.
+# target because the loops suite entries run it in parallel and must not
+# rebuild it over each other.
 LOOPS_UNIT_SOURCES := $(wildcard $(RTL)/common/* $(RTL)/loops/*) dv/unit/loops/tb_loops.sv \
   dv/unit/loops/loops_model.cpp
 
@@ -77,9 +77,13 @@ test-loops-main: test-loops-build
 test-loops-dll-spacing: test-loops-build
 	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv +dll_spacing
 
-# Carrier phase error across tcoh and bandwidth changes at 1 g
+# Carrier phase error across the tcoh 1 to 20 ms change at 1 g, and across the 20 to 100 ms
+# change with the PLL 10 to 5 Hz on its own
 test-loops-continuity: test-loops-build
 	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv +continuity
+
+test-loops-continuity-100ms: test-loops-build
+	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+1 +table=dv/unit/loops/loop_gain_table.csv +continuity_100ms
 
 # The same within the transient that the loop arithmetic allows at a tcoh change
 test-loops-transient: test-loops-build
@@ -111,8 +115,8 @@ loop-response:
 	python3 dv/unit/loops/loop_response.py assisted
 	python3 dv/unit/loops/loop_response.py lag
 
-.PHONY: test-loops-truncated-swap test-loops-boc-spacing test-loops-tmboc-spacing \
-  test-loops-update-lag \
+.PHONY: test-loops-continuity-100ms test-loops-truncated-swap test-loops-boc-spacing \
+  test-loops-tmboc-spacing test-loops-update-lag \
   test-loops-update-lag-worst loop-response
 
 include dv/unit/correlator/correlator.mk

@@ -9,13 +9,18 @@ MIN_SEGMENTS = 20
 MIN_SEGMENT_UPDATES = 1000
 TOLERANCE = 0.15
 BANDWIDTH_HZ = 10.0
-# (C/N0 dB-Hz, Doppler rate Hz/s, DLL bandwidth Hz, code held aligned)
-EXPECTED_POINTS = {
-    (cn0, rate, dll, float(dll == 0.0))
-    for cn0 in (25.0, 30.0)
-    for rate in (0.0, -1.0)
-    for dll in (0.0, 2.0)
-}
+# (C/N0 dB-Hz, Doppler rate Hz/s, DLL bandwidth Hz, code held aligned) by the testbench's
+# point index
+POINTS = [
+    (25.0, 0.0, 2.0, 0.0),
+    (30.0, 0.0, 2.0, 0.0),
+    (25.0, -1.0, 2.0, 0.0),
+    (30.0, -1.0, 2.0, 0.0),
+    (25.0, 0.0, 0.0, 1.0),
+    (30.0, 0.0, 0.0, 1.0),
+    (25.0, -1.0, 0.0, 1.0),
+    (30.0, -1.0, 0.0, 1.0),
+]
 IMPULSE_TAPS = 60
 
 # Two-sided 95% quantiles of Student's t, by degrees of freedom
@@ -78,8 +83,12 @@ def impulse_bandwidth(error, noise, period):
 
 
 def main():
-    if len(sys.argv) != 2:
-        raise SystemExit("usage: pll_variance.py LOG")
+    if len(sys.argv) != 3:
+        raise SystemExit("usage: pll_variance.py LOG POINT_MASK")
+    mask = int(sys.argv[2], 16)
+    expected = {index for index in range(len(POINTS)) if mask >> index & 1}
+    if not expected or mask >> len(POINTS):
+        raise SystemExit(f"point mask {sys.argv[2]} names no point or an unknown one")
     setup, points, rows = read_log(sys.argv[1])
     period = setup["tcoh_s"]
     segments = int(setup["segments"])
@@ -104,6 +113,10 @@ def main():
     for point in sorted(points):
         cn0_db, rate, dll, held = points[point]
         label = f"{cn0_db:4.1f}  {rate:+4.1f}  {'held ' if held else f'{dll:3.1f} Hz'}"
+        if point not in expected or points[point] != POINTS[point]:
+            print(f"{label}  point {point} was not asked for or has other settings  FAIL")
+            failed += 1
+            continue
         data = rows[point]
         segment_index = data[:, 0].astype(int)
         update_index = data[:, 1].astype(int)
@@ -113,7 +126,7 @@ def main():
             print(f"{label}  {len(data)} updates in {len(set(segment_index))} segments  FAIL")
             failed += 1
             continue
-        seen.add(points[point])
+        seen.add(point)
         kept = data[update_index >= SETTLE_UPDATES]
         kept_segment = segment_index[update_index >= SETTLE_UPDATES]
         unwrapped = kept[:, 2]
@@ -164,6 +177,14 @@ def main():
             f"{np.sqrt(np.mean(code_error**2)):8.4f}  {prompt_loss:8.2f} dB  "
             f"{ratio * loss:10.3f}  {verdict}"
         )
+        # One line a missed point, the only failure that the suite runner excuses in a listed entry
+        if not ok:
+            print(
+                f"MISSED PLL variance at {cn0_db:.1f} dB-Hz, {rate:+.1f} Hz/s, "
+                f"{'code held' if held else f'{dll:.1f} Hz DLL'}: {ratio:.3f} of the formula, "
+                f"95% interval {low:.3f} to {high:.3f}, limit {1.0 - TOLERANCE:.2f} to "
+                f"{1.0 + TOLERANCE:.2f}"
+            )
 
         # Stimulus checks: prompt noise power and shape, and independence of the segments
         prompt_noise = np.concatenate([kept[:, 6], kept[:, 7]])
@@ -180,7 +201,8 @@ def main():
             print("      FAIL prompt noise off nominal")
             failed += 1
 
-    for cn0_db, rate, dll, held in sorted(EXPECTED_POINTS - seen):
+    for point in sorted(expected - seen):
+        cn0_db, rate, dll, held = POINTS[point]
         print(f"{cn0_db:4.1f}  {rate:+4.1f}  DLL {dll:3.1f} Hz  no figure  FAIL")
         failed += 1
     print(f"{passed} passed, {failed} failed")

@@ -761,15 +761,22 @@ linear model, %.3f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0
   // within the window after a change must stay inside the envelope of the same run without
   // that change over the same span. With allowance set, the bound also takes the mean error of
   // rate (T_new^2 - T_old^2) / 12 cycles that the first new interval starts with. The loop
-  // arithmetic gives that error as approximate, so the bound takes 5% over it.
-  task automatic test_phase_continuity(bit allowance);
+  // arithmetic gives that error as approximate, so the bound takes 5% over it. Without it, each
+  // change named in the mask gets its own verdict and the scoreboard another, and a change that
+  // misses the envelope prints a MISSED line with its figures for the suite runner.
+  task automatic test_phase_continuity(bit allowance, bit [1:0] changes);
     localparam real Rate = 51.0;
     localparam real Window = 1.0;
     real errors[$], starts[$], frequencies[$];
     real reference[$], reference_starts[$], reference_frequencies[$];
     real change[2] = '{3.0, 6.0};
     real period[3] = '{0.001, 0.02, 0.1};
+    string names[2] = '{
+        "carrier phase error within the envelope across tcoh 1 to 20 ms",
+        "carrier phase error within the envelope across tcoh 20 to 100 ms and PLL 10 to 5 Hz"
+    };
     int start_errors = board.errors;
+    int start_checked = board.checked;
     bit ok = 1;
     run_trajectory(20, 31, Rate, '{40920, 818400, 4092000}, '{80, 80, 40}, '{3000, 150, 50},
                    '{0, 0, 0}, errors, starts, frequencies);
@@ -777,6 +784,7 @@ linear model, %.3f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0
       real seen;
       real envelope;
       real bound;
+      if (!changes[c]) continue;
       if (c == 0)
         run_trajectory(21, 32, Rate, '{40920}, '{80}, '{4000}, '{0}, reference, reference_starts,
                        reference_frequencies);
@@ -791,12 +799,20 @@ linear model, %.3f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0
       $display("phase continuity: change %0d at %.0f s, largest error %.3f deg in the next %.0f s, \
 envelope without the change %.3f deg, bound %.3f deg", c + 1, change[c], seen, Window, envelope,
                bound);
-      if (seen > bound) ok = 0;
+      if (allowance) begin
+        if (seen > bound) ok = 0;
+      end else begin
+        if (seen > bound) $display("MISSED %s: %.3f deg against %.3f deg", names[c], seen, bound);
+        verdict(names[c], seen <= bound);
+      end
     end
-    verdict(allowance ?
-                "carrier phase error within the envelope and the specified transient across tcoh 1, 20, 100 ms" :
-                "carrier phase error within the envelope across tcoh 1, 20, 100 ms and PLL 10, 5 Hz",
-            ok && board.errors == start_errors);
+    if (allowance)
+      verdict(
+          "carrier phase error within the envelope and the specified transient across tcoh 1, 20, 100 ms",
+          ok && board.errors == start_errors);
+    else
+      verdict("every update and record of the continuity runs matches the reference",
+              board.errors == start_errors && board.empty() && board.checked > start_checked);
   endtask
 
   // A bandwidth RECFG whose swap lands one code period (1 ms on L1) into a 20 ms and into a
@@ -1015,9 +1031,11 @@ within %.0f s, envelope without the RECFG %.3f deg, cut transient %.3f deg; word
     // The half-chip DLL and the phase continuity run alone, each as its own suite entry
     // plusargs match by prefix, so the longer name is tested first
     if ($test$plusargs("continuity_transient")) begin
-      test_phase_continuity(1'b1);
+      test_phase_continuity(1'b1, 2'b11);
+    end else if ($test$plusargs("continuity_100ms")) begin
+      test_phase_continuity(1'b0, 2'b10);
     end else if ($test$plusargs("continuity")) begin
-      test_phase_continuity(1'b0);
+      test_phase_continuity(1'b0, 2'b01);
     end else if ($test$plusargs("dll_spacing")) begin
       test_bandwidth(code_run(80, 40920, 1, 3000), ", early and late half a chip apart");
       test_bandwidth(code_run(80, 818400, 1, 600), ", early and late half a chip apart");

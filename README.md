@@ -265,14 +265,16 @@ the previous release's RTL and run outside CI.
   top-level test's time is now the RTL's own evaluation.
 - PLL variance at 25 dB-Hz with a 2 Hz DLL is 1.190 (95% interval 1.157 to
   1.224) and 1.160 (1.139 to 1.182) times the formula against a 15% limit,
-  at Doppler rates of 0 and -1 Hz/s (`make pll-variance`, listed as the
-  known failure `pll_variance`). The DLL leaves 0.059 chip rms of code
-  error, which takes 0.41 dB off the prompt. The six other points pass.
+  at Doppler rates of 0 and -1 Hz/s (`make pll-variance-point0` and
+  `make pll-variance-point2`, listed as the known failures
+  `pll_variance_point0` and `pll_variance_point2`). The DLL leaves 0.059
+  chip rms of code error, which takes 0.41 dB off the prompt. The six other
+  points pass (`make pll-variance-main`).
 - Across a tcoh change from 20 to 100 ms at 51 Hz/s the carrier phase error
   reaches 14.78 degrees, against 0.08 degrees in the same run without the
-  change (`make test-loops-continuity`, the known failure
-  `loops_continuity`). This is the transient ρ (T_new² - T_old²) / 12 of a
-  carrier NCO whose frequency is constant over an interval, and the check
+  change (`make test-loops-continuity-100ms`, the known failure
+  `loops_continuity_100ms`). This is the transient ρ (T_new² - T_old²) / 12
+  of a carrier NCO whose frequency is constant over an interval, and the check
   against that transient (`make test-loops-transient`) passes. With a
   constant frequency over each interval, a loop that holds every dump's mean
   phase error at zero reverses the start-of-interval deviation at each
