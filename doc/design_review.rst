@@ -131,7 +131,7 @@ arithmetic.
      - high
      - The target is measured on a wiped pilot at tcoh = 20 ms with the
        four-quadrant discriminator.
-     - ``make pll-variance``. One of eight points misses the target, see
+     - ``make pll-variance``. Two of eight points miss the target, see
        the known issues.
    * - DR-13
      - At 10 Hz and 1 ms the integrator increments are below one NCO LSB,

@@ -22,9 +22,10 @@ or a sum of them) or measured by a make target, and the text says which.
 Every unit is in ``rtl/ppy_src.f`` and instantiated in ``ppy_top``, where
 ``make lint`` and ``make elab`` see it, and no unit port is tied off at the
 top level. Each unit also has a testbench of its own, and the table
-names its targets. ``make test`` runs the unit tests and ``make
-pll-variance``, while ``make search-targets`` and ``make sync-rate`` are run
-on their own.
+names its targets. ``make test`` runs the unit tests, the eight PLL
+variance points (``make pll-variance-main`` and the two points of the known
+issues on their own) and ``make search-targets``, while ``make sync-rate``
+is run on its own.
 
 .. list-table::
    :header-rows: 1

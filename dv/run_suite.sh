@@ -1,12 +1,8 @@
 #!/usr/bin/env bash
 # Runs every test named in a suite file and prints one closing count.
-# A test passes when its command exits 0, its log has a line "N passed, 0 failed" with N > 0,
-# and no count line with failures.
-# A test on the known-failures list is excused only when it ran to its count lines within the
-# time limit and every failure they count has a line of its own, "MISSED ..." with the figure of
-# a missed target or "test NAME FAILED" for a failing top-level case. Anything else, such as a
-# build failure, a crash, a fired assertion or any other failed check, is a FAIL.
+# A test on the known-failures list is excused only when its verdict is "stated" (see test_status.sh).
 set -u
+source "$(dirname "$0")/test_status.sh"
 suite=$1
 known=dv/tests/cases/known_failures.txt
 times=${SUITE_TIMES:-dv/suite_times.txt}
@@ -19,23 +15,10 @@ run_one() {
   rm -f "$results/$name.time"
   { time timeout "${TEST_TIMEOUT:-1800}" make --no-print-directory "$target" >"$log" 2>&1; } 2>"$results/$name.cpu"
   code=$?
-  local counted stated
-  counted=$(awk 'match($0, /[0-9]+ passed, [0-9]+ failed/) {
-                   split(substr($0, RSTART, RLENGTH), count, " "); total += count[3] }
-                 END { print total + 0 }' "$log")
-  stated=$(grep -Ec '^MISSED |^test [^ ]+ FAILED' "$log")
-  if [[ $code -eq 0 ]] &&
-     grep -Eq '^[A-Za-z]*:? *[1-9][0-9]* passed, 0 failed' "$log" &&
-     ! grep -Eq 'passed, [1-9][0-9]* failed' "$log"; then
-    echo pass >"$results/$name.status"
-  elif [[ $code -ne 124 && $counted -gt 0 && $counted -eq $stated ]]; then
-    echo stated >"$results/$name.status"
-  else
-    echo fail >"$results/$name.status"
-  fi
+  test_status "$code" "$log" >"$results/$name.status"
   echo $((SECONDS - start)) "$(awk '{printf "%.0f", $1 + $2}' "$results/$name.cpu")" >"$results/$name.time"
 }
-export -f run_one
+export -f run_one test_status
 export results
 
 # Longest entries start first, by the CPU seconds of an earlier run. An entry with

@@ -4,6 +4,7 @@
 # COV_REUSE=1 the results and data of make test TB_COVERAGE=1, top-level and
 # unit alike, are taken instead of running those tests again.
 set -u
+source "$(dirname "$0")/../test_status.sh"
 cases=$1
 build=${COV_BUILD:?}
 jobs=${COV_JOBS:-2}
@@ -52,15 +53,9 @@ run_one() {
   if [[ $name == search && $code -eq 0 ]]; then
     python3 dv/unit/search/search_ref.py check "$search_dir" >>"$log" 2>&1 || code=1
   fi
-  if [[ $code -eq 0 ]] &&
-    grep -Eq '^[A-Za-z]*:? *[1-9][0-9]* passed, 0 failed' "$log" &&
-    ! grep -Eq 'passed, [1-9][0-9]* failed' "$log"; then
-    echo pass >"$logs/$name.status"
-  else
-    echo fail >"$logs/$name.status"
-  fi
+  test_status "$code" "$log" >"$logs/$name.status"
 }
-export -f run_one
+export -f run_one test_status
 search_dir=$build/search
 export data logs search_dir
 
@@ -90,7 +85,7 @@ while read -r name _; do
   if [[ $result == pass && -s $data/$name.dat ]]; then
     if [[ $name == tb-* ]]; then top+=("$data/$name.dat"); else unit+=("$data/$name.dat"); fi
     echo "PASS $name"
-  elif grep -qx "$name" "$known" 2>/dev/null; then
+  elif [[ $result == stated ]] && grep -qx "$name" "$known" 2>/dev/null; then
     echo "KNOWN FAILURE $name (not merged, log in $logs/$name.log)"
   else
     echo "FAIL $name (log in $logs/$name.log)"
