@@ -346,6 +346,51 @@ virtual class ppy_tb_search_test extends ppy_tb_test;
     return null;
   endfunction
 
+  // A TRK with from_acq as the channel model must see it after the lookup. The newest entry of
+  // the tag decides on its own. A valid peak becomes the explicit TRK with the result's values
+  // and S_ref at S0, so the remaining checks are the channel model's, and a descriptor other
+  // than the ACQ's becomes an empty one, which it answers with BAD_DESCRIPTOR. A missing tag or
+  // an invalid peak stays from_acq, which it answers with TAG_NOT_FOUND.
+  function void resolve_handoff(ppy_model_cmd cmd);
+    ppy_tb_acq_launch launch = table_lookup(cmd.args[2][15:0]);
+    ppy_tb_acq_peak peak;
+    if (launch == null) return;
+    peak = launch.result.peaks[cmd.args[2][17:16]];
+    if (!peak.valid) return;
+    cmd.args[0][11] = 0;
+    if (cmd.args[0][10:8] != launch.cfg.descriptor) begin
+      cmd.desc_cfg = 0;
+      return;
+    end
+    cmd.args[0][23:16] = 8'(launch.cfg.slot);
+    cmd.args[1][13:0] = 14'(launch.cfg.len);
+    cmd.args[2] = {14'(peak.handoff_chip), peak.handoff_frac[31:14]};
+    cmd.args[3] = peak.doppler;
+    cmd.args[4] = 32'(record_time(launch.record));
+  endfunction
+
+  // Status that the model gives a TRK with from_acq pushed now
+  function int handoff_status(bit [31:0] args[6]);
+    ppy_model_cmd cmd = new();
+    int unsigned descriptor = args[0][10:8];
+    int unsigned allowed[$];
+    cmd.opcode = OP_TRK;
+    foreach (args[a]) cmd.args[a] = args[a];
+    cmd.push_time = env.model.store.num_samples;
+    cmd.ack_time = cmd.push_time;
+    cmd.desc_cfg = env.model.desc_cfg[descriptor];
+    cmd.desc_chip_rate = env.model.desc_chip_rate[descriptor];
+    cmd.desc_ratio = env.model.desc_ratio[descriptor];
+    resolve_handoff(cmd);
+    env.model.allowed_statuses(cmd, allowed);
+    if (allowed.size() != 1) begin
+      $error("TRK from tag %0d peak %0d: the model allows %0d statuses", args[2][15:0],
+             args[2][17:16], allowed.size());
+      return allowed.size() == 0 ? -1 : int'(allowed[0]);
+    end
+    return int'(allowed[0]);
+  endfunction
+
   // TRK with from_acq: the channel model takes explicit parameters only, so the accepted TRK
   // is rewritten as the explicit TRK that starts the channel in the same code state. A
   // fraction that 18 bits cannot carry is reached through the reference time; when the rate
@@ -362,18 +407,13 @@ virtual class ppy_tb_search_test extends ppy_tb_test;
     cmd = env.model.commands[id];
     if (!cmd.args[0][11]) return;
 
-    // The channel model knows only TAG_NOT_FOUND for from_acq, so a descriptor that differs from
-    // the ACQ's is shown to it as an empty descriptor, which it answers with BAD_DESCRIPTOR
+    // A TAG_NOT_FOUND is left from_acq, because the block may have looked the tag up just
+    // before a result that the model already holds entered the table
     launch = table_lookup(cmd.args[2][15:0]);
-    if (env.ack_status(
-            ack
-        ) == ACK_BAD_DESCRIPTOR && launch != null && launch.result.peaks[
-            cmd.args[2][17:16]].valid && cmd.args[0][10:8] != launch.cfg.descriptor) begin
-      cmd.args[0][11] = 0;
-      cmd.desc_cfg = 0;
+    if (env.ack_status(ack) != ACK_OK) begin
+      if (env.ack_status(ack) != ACK_TAG_NOT_FOUND) resolve_handoff(cmd);
       return;
     end
-    if (env.ack_status(ack) != ACK_OK) return;
     if (launch == null) begin
       $error("TRK (cmd %0d) accepted with tag %0d, which the model's result table does not hold",
              id, cmd.args[2][15:0]);
@@ -1805,6 +1845,122 @@ class ppy_tb_test_acq_spc_code3 extends ppy_tb_search_test;
   endtask
 endclass
 
+// TRK from a tag whose newest result lacks the named peak while an older result of the same tag
+// has it. The code is NL / 2 + 200 chips at 4 samples a chip and 2 samples a chip in the
+// snapshot, so noise alone gives four peaks over two bins and one peak over a one-chip window.
+class ppy_tb_test_acq_duplicate_tag extends ppy_tb_search_test;
+  localparam int SamplesPerChip = 4;
+  localparam int Slot = 21;
+  localparam bit [31:0] ChipRate = 32'h4000_0000;
+  localparam bit [31:0] CarrierRatio = 32'h002A_8E4C;
+  localparam bit [31:0] FirstDoppler = -32'sd20000;
+  localparam bit [31:0] DopplerStep = 32'd3000;
+
+  int code_length;
+
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 1_000_000;
+  endfunction
+
+  task automatic body();
+    bit code[];
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    int older, newer, other;
+    int status = -1;
+    int idle_channel = rng.below(env.num_channels);
+    int run_channel = (idle_channel + 1 + rng.below(env.num_channels - 1)) % env.num_channels;
+    code_length = env.num_lanes / 2 + 200;
+    start_search_reader();
+    env.set_ctrl(0, 1);
+
+    // Descriptors 0 and 1 alike
+    for (int d = 0; d < 2; d++) begin
+      env.write_reg(16'(desc_addr(d, 0)), {22'd0, 2'(MOD_BPSK), 2'd0, 6'(SamplesPerChip)});
+      env.write_reg(16'(desc_addr(d, 1)), ChipRate);
+      env.write_reg(16'(desc_addr(d, 2)), 32'd0);
+      env.write_reg(16'(desc_addr(d, 3)), CarrierRatio);
+      env.write_reg(16'(desc_addr(d, 4)), 32'd0);
+    end
+    random_code(code, code_length);
+    env.load_code(Slot, code);
+    set_snapshot_threshold(SamplesPerChip / 2);
+
+    // Tag 7 over the whole code, then tag 7 and tag 9 over one chip
+    search_code(7, 2, 0, 0, "ACQ tag 7 over the code", older);
+    search_code(7, 1, 1, 0, "ACQ tag 7 over one chip", newer);
+    search_code(9, 1, 1, 0, "ACQ tag 9 over one chip", other);
+    expect_peaks(older, 4'b1111, "older tag 7");
+    expect_peaks(newer, 4'b0001, "newer tag 7");
+    expect_peaks(other, 4'b0001, "tag 9");
+
+    not_found(idle_channel, 0, 7, 2, "TRK tag 7 peak 2");
+    not_found(idle_channel, 1, 7, 2, "TRK tag 7 peak 2 on descriptor 1");
+    not_found(idle_channel, 0, 9, 2, "TRK tag 9 peak 2");
+
+    // Peak 0 of the newer tag 7. TRK limits the code rate to len x 2^22, so that a code period
+    // lasts a block, and the channel model does not make that check. The small build's code is
+    // shorter than a block at this rate, so this handoff runs on the full build only.
+    if (code_length * SamplesPerChip >= 1024) begin
+      trk_from_acq_args(args, run_channel, 0, 7, 0, 1, 2, 1, 120, 0, 40);
+      status = handoff_status(args);
+      env.command(OP_TRK, args, status, ack, "TRK tag 7 peak 0");
+    end
+
+    // Two more results push the older tag 7 out of the table
+    search_code(10, 1, 1, 1, "ACQ tag 10", other);
+    search_code(11, 1, 1, 1, "ACQ tag 11", other);
+    not_found(idle_channel, 0, 7, 2, "TRK tag 7 peak 2 after the older entry left");
+
+    // No record of the named channel, and a STOP finds it idle
+    env.wait_samples(8 * 1024);
+    if (status == ACK_OK) begin
+      wait_dumps(run_channel, 3, 400_000);
+      if (!env.dumps.exists(run_channel) || env.dumps[run_channel].size() < 3)
+        $error("channel %0d: fewer than 3 dumps after the TRK from tag 7 peak 0", run_channel);
+    end
+    if (env.dumps.exists(idle_channel) || env.swaps.exists(idle_channel))
+      $error("channel %0d: %0d dumps and %0d swaps after TRKs that were not found", idle_channel,
+             env.dumps.exists(idle_channel) ? env.dumps[idle_channel].size() : 0,
+             env.swaps.exists(idle_channel) ? env.swaps[idle_channel].size() : 0);
+    args = '{default: 0};
+    args[0] = 32'(idle_channel);
+    env.command(OP_STOP, args, ACK_BAD_STATE, ack, "STOP of the channel that the TRKs named");
+  endtask
+
+  task automatic search_code(int tag, int bin_count, bit window, bit reuse, string what, output int id);
+    bit [31:0] args[6];
+    acq_args(args, tag, 0, Slot, 1, 0, code_length, 1, 1, FirstDoppler, DopplerStep, bin_count, 0,
+             reuse, window, 5, 1);
+    acq(args, ACK_OK, what, id);
+    if (id >= 0) wait_acq_record(id, what);
+  endtask
+
+  // The case needs these valid peaks in the model's result
+  function void expect_peaks(int id, bit [3:0] valid, string what);
+    bit [3:0] seen;
+    if (id < 0 || launches[id].result == null) return;
+    foreach (seen[i]) seen[i] = launches[id].result.peaks[i].valid;
+    if (seen != valid) $error("%s: the model has valid peaks %b, the test needs %b", what, seen, valid);
+  endfunction
+
+  task automatic not_found(int channel, int descriptor, int tag, int peak, string what);
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    int status;
+    trk_from_acq_args(args, channel, descriptor, tag, peak, 1, 2, 1, 120, 0, 40);
+    status = handoff_status(args);
+    if (status != ACK_TAG_NOT_FOUND)
+      $error("%s: the model gives %s, the newest entry of tag %0d has no peak %0d", what,
+             status_name(status), tag, peak);
+    env.command(OP_TRK, args, status, ack, what);
+  endtask
+endclass
+
 // Returns the search test of that name, or null when there is none
 function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
   ppy_tb_test_acq_bpsk acq_bpsk;
@@ -1818,6 +1974,7 @@ function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
   ppy_tb_test_acq_spc_code3 acq_spc_code3;
   ppy_tb_test_acq_handoff_spc1 acq_handoff_spc1;
   ppy_tb_test_acq_handoff_sweep acq_handoff_sweep;
+  ppy_tb_test_acq_duplicate_tag acq_duplicate_tag;
   ppy_tb_test sync_test;
   case (name)
     "acq_bpsk": begin
@@ -1875,6 +2032,10 @@ function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
     "acq_handoff_wrap": begin
       acq_handoff_sweep = new(env, 0, 1);
       return acq_handoff_sweep;
+    end
+    "acq_duplicate_tag": begin
+      acq_duplicate_tag = new(env);
+      return acq_duplicate_tag;
     end
     default: begin
       sync_test = make_sync_test(name, env);
