@@ -1902,9 +1902,9 @@ class ppy_tb_test_acq_duplicate_tag extends ppy_tb_search_test;
     not_found(idle_channel, 1, 7, 2, "TRK tag 7 peak 2 on descriptor 1");
     not_found(idle_channel, 0, 9, 2, "TRK tag 9 peak 2");
 
-    // Peak 0 of the newer tag 7. TRK limits the code rate to len x 2^22, so that a code period
-    // lasts a block, and the channel model does not make that check. The small build's code is
-    // shorter than a block at this rate, so this handoff runs on the full build only.
+    // Peak 0 of the newer tag 7. TRK rejects a code rate above len x 2^22 (a code period
+    // shorter than a block) with BAD_RATE, which the channel model does not check. The small
+    // build's code is that short at this rate, so this handoff runs on the full build only.
     if (code_length * SamplesPerChip >= 1024) begin
       trk_from_acq_args(args, run_channel, 0, 7, 0, 1, 2, 1, 120, 0, 40);
       status = handoff_status(args);
