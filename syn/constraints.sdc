@@ -10,11 +10,67 @@ create_clock -name core_clk -period $core_period [get_ports core_clk]
 set has_fe_clk [expr {[llength [get_ports -quiet fe_clk]] > 0}]
 if {$has_fe_clk} {
   create_clock -name fe_clk -period $fe_period [get_ports fe_clk]
+}
 
-  # Every signal between the domains crosses through ppy_sync_cell (the
-  # Gray-coded FIFO pointers) or ppy_reset_sync, so no path between the two
-  # clocks is a timing path.
-  set_clock_groups -asynchronous -group {core_clk} -group {fe_clk}
+# Clock domain crossings
+#
+# Every path between the two clocks lies in the sample FIFO of
+# ppy_ingress_fifo. The storage flops are written on fe_clk and read on
+# core_clk through the read multiplexer into core_sample with no
+# synchronizer. A word is read two core clocks after its write pointer
+# reaches the first synchronizer flop at the earliest, so the data path must
+# settle within about 4.9 ns. The Gray pointer bits must reach their first
+# synchronizer flop within one period of the receiving clock of each other,
+# or the receiving side can see a pointer that never existed. We bound the
+# data path to one core period and each pointer bus to one period of its
+# receiving clock. Clock latency is left out of the bounds, because the
+# storage, both pointers and their receivers sit on the same two clock trees,
+# so the latencies cancel in what the FIFO needs.
+#
+# Hold is not checked on these paths. The capture edge has no fixed relation
+# to the launch edge, the first synchronizer flop is allowed to go
+# metastable, and a storage word stays unchanged from before its write
+# pointer crosses until after the read pointer has crossed back.
+#
+# A pattern that matches nothing stops the run, so a renamed flop cannot
+# leave a crossing unbounded. The same patterns match ppy_top and a unit run
+# of ppy_ingress. sta.tcl reports the bounds from crossing_bounds.
+proc cells_or_fail {pattern} {
+  set cells [get_cells -quiet -hierarchical $pattern]
+  if {[llength $cells] == 0} {
+    error "constraints.sdc: no cell matches $pattern"
+  }
+  return $cells
+}
+
+proc pins_or_fail {pattern} {
+  set pins [get_pins -quiet -hierarchical $pattern]
+  if {[llength $pins] == 0} {
+    error "constraints.sdc: no pin matches $pattern"
+  }
+  return $pins
+}
+
+proc bound_crossing {name delay from to} {
+  set_max_delay -ignore_clock_latency -from $from -to $to $delay
+  set_false_path -hold -from $from -to $to
+  lappend ::crossing_bounds [list $name $delay $from $to]
+}
+
+set crossing_bounds {}
+if {$has_fe_clk} {
+  bound_crossing fifo_data $core_period \
+    [cells_or_fail {*u_fifo.storage[*}] [pins_or_fail {*u_fifo.core_sample[*/D}]
+  bound_crossing write_pointer $core_period \
+    [get_clocks fe_clk] [pins_or_fail {*u_fifo.u_write_gray_sync.stage*/D}]
+  bound_crossing read_pointer $fe_period \
+    [get_clocks core_clk] [pins_or_fail {*u_fifo.u_read_gray_sync.stage*/D}]
+
+  # Each reset synchronizer is cleared asynchronously by the other domain's
+  # reset and releases through its own two flops, so its clear is a false
+  # path from the other clock.
+  set_false_path -from [get_clocks fe_clk] -to [cells_or_fail {*u_fifo.u_fe_reset_core.stage*}]
+  set_false_path -from [get_clocks core_clk] -to [cells_or_fail {*u_fifo.u_core_reset_fe.stage*}]
 }
 
 # Port budgets

@@ -107,8 +107,9 @@ foreach clock [all_clocks] {
     set tns [expr {$tns + [get_property $path_end slack]}]
   }
   foreach path_end [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack] {
-    if {[clock_name $path_end] eq $name} {
-      set worst [format %.1f [get_property $path_end slack]]
+    set slack [get_property $path_end slack]
+    if {[clock_name $path_end] eq $name && ($worst eq "" || $slack < $worst)} {
+      set worst [format %.1f $slack]
     }
   }
   if {$worst eq ""} {
@@ -132,6 +133,56 @@ foreach path_end $worst_paths {
                [clock_name $path_end] [logic_depth $path_end] \
                [get_full_name [get_property $path_end startpoint]] \
                [get_full_name [get_property $path_end endpoint]]]
+}
+puts $out ""
+
+# Crossing bounds of the SDC, and any path between two clocks outside them
+puts $out "== Clock domain crossing bounds"
+set crossing_failures 0
+if {[llength [all_clocks]] < 2} {
+  puts $out "one clock, no crossing"
+} elseif {![info exists crossing_bounds] || [llength $crossing_bounds] == 0} {
+  puts $out "two clocks but no crossing bound in the SDC"
+  incr crossing_failures
+} else {
+  puts $out [format "%-14s %9s %9s %14s  %s" bound bound_ps endpoints worst_slack_ps endpoint]
+  foreach bound $crossing_bounds {
+    lassign $bound name delay from to
+    set path_ends [find_timing_paths -path_delay max -from $from -to $to -group_path_count 100000 \
+                     -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack]
+    if {[llength $path_ends] == 0} {
+      puts $out [format "%-14s %9.1f %9d %14s  %s" $name $delay 0 no_path -]
+      incr crossing_failures
+      continue
+    }
+    set worst [lindex $path_ends 0]
+    puts $out [format "%-14s %9.1f %9d %14.1f  %s" $name $delay [llength $path_ends] \
+                 [get_property $worst slack] [get_full_name [get_property $worst endpoint]]]
+  }
+  set outside 0
+  foreach launch [all_clocks] {
+    foreach capture [all_clocks] {
+      if {$launch eq $capture} {
+        continue
+      }
+      foreach {kind check} {max setup min hold} {
+        foreach path_end [find_timing_paths -path_delay $kind -from $launch -to $capture \
+                            -group_path_count 100000 -endpoint_path_count 1 -unique_paths_to_endpoint] {
+          if {![$path_end is_path_delay]} {
+            incr outside
+            puts $out [format "outside the bounds (%s): %s -> %s, %s -> %s" $check \
+                         [get_name $launch] [get_name $capture] \
+                         [get_full_name [get_property $path_end startpoint]] \
+                         [get_full_name [get_property $path_end endpoint]]]
+          }
+        }
+      }
+    }
+  }
+  if {$outside == 0} {
+    puts $out "no timed path between the clocks outside the bounds"
+  }
+  incr crossing_failures $outside
 }
 puts $out ""
 
@@ -194,6 +245,10 @@ close $details
 report_checks -path_delay max -group_path_count $path_count -endpoint_path_count 1 \
   -unique_paths_to_endpoint -fields {fanout net} -digits 1 >> $details_file
 
+if {$crossing_failures > 0} {
+  puts "sta: a crossing bound times no path or a path between the clocks is outside the bounds"
+  exit 2
+}
 if {$failing_total > 0} {
   puts "sta: $failing_total endpoints fail setup"
   exit 2

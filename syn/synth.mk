@@ -39,7 +39,8 @@ endef
 # $(1) work area, $(2) design, $(3) corner, $(4) netlist, $(5) report, $(6) title, $(7) stage,
 # $(8) parasitics, $(9) instances that the area table must list
 REPORT_SECTIONS := "== Constraint checks" "== Worst setup slack per clock" \
-	"== Worst 20 setup paths" "== Worst hold slack" "== Cells and area per unit instance"
+	"== Worst 20 setup paths" "== Clock domain crossing bounds" "== Worst hold slack" \
+	"== Cells and area per unit instance"
 define sta_report
 	@libs="$(call corner_libs,$(1),$(2),$(3))"; test -n "$$libs" || { echo "no liberty files for corner $(3)"; false; }; \
 	status=0; \
@@ -54,7 +55,7 @@ define sta_report
 	done; \
 	awk '/^== Worst 20 setup paths/ {inside = 1; next} /^$$/ {inside = 0} inside && $$1 ~ /^[0-9]+$$/ {count++} END {exit count == 0}' $(5) \
 	  || { echo "$(5): no timing path listed"; exit 1; }; \
-	sed -n '/^== Worst setup/,/^$$/p' $(5); \
+	sed -n -e '/^== Worst setup/,/^$$/p' -e '/^== Clock domain/,/^$$/p' $(5); \
 	test $$status -eq 0 || { echo "timing fails, see $(5) and $(basename $(5))_paths.txt"; exit $$status; }
 endef
 

@@ -193,15 +193,31 @@ constant to the loops and one flop a channel to the manager.
 Two units have been taken through layout, from the same config and SDC,
 each routed with no router DRC violation:
 
-| unit | cells after layout | setup slack, slow / fast | hold slack, slow / fast | peak memory | make target |
-| --- | --- | --- | --- | --- | --- |
-| ppy_ingress | 4,930 | +1,378.6 / +1,559.7 ps | not recorded / +7.9 ps | 3.5 GB | `make pnr-unit UNIT=ppy_ingress` |
-| ppy_sec_sync | 26,643 | +990.6 / +1,364.8 ps | +75.0 / +1.9 ps | 9.4 GB | `make pnr-unit UNIT=ppy_sec_sync` |
+| unit | cells after layout | setup slack, slow / fast | hold slack, slow / fast | peak memory | wall time | make target |
+| --- | --- | --- | --- | --- | --- | --- |
+| ppy_ingress | 6,003 | +700.3 / +1,241.0 ps | +13.0 / +11.9 ps | 2.6 GB | 19 minutes | `make pnr-unit UNIT=ppy_ingress` |
+| ppy_sec_sync | 26,643 | +990.6 / +1,364.8 ps | +75.0 / +1.9 ps | 9.4 GB | 3 hours 5 minutes | `make pnr-unit UNIT=ppy_sec_sync` |
 
-The sync unit took 3 hours 5 minutes on a loaded machine, with 4,172 hold
-buffers on its input paths (see `syn/README.rst`). The layouts of the code
-memory, the host and the channel manager stop in clock-tree synthesis, and
-`make pnr` of the whole top stops in floorplanning, see the known issues.
+In the ingress layout all 6,188 nets are routed. Its clock domain crossings
+run under the bounds that `syn/README.rst` describes, with these worst
+slacks:
+
+| crossing | maximum delay | slack after `make synth-unit UNIT=ppy_ingress` | slack after `make pnr-unit UNIT=ppy_ingress`, slow / fast |
+| --- | --- | --- | --- |
+| FIFO storage into `core_sample` | 2,444 ps | +2,133.0 ps | +2,113.3 / +2,288.9 ps |
+| write pointer into its first synchronizer flop | 2,444 ps | +2,278.9 ps | +2,272.8 / +2,368.8 ps |
+| read pointer into its first synchronizer flop | 24,438 ps | +24,271.0 ps | +24,258.9 / +24,356.6 ps |
+
+Both ingress runs shared the machine with other builds. The sync unit has
+only `core_clk`, so the crossing bounds do not apply to it, and its run was
+not repeated. It ran on a loaded machine and needed 4,172 hold buffers on
+its input paths (see `syn/README.rst`). Its setup figures were read by an
+earlier report that gave each clock the slack of the last path group ending
+on it rather than the worst, which after layout can be the reset recovery
+group, so its worst setup slack may be lower than listed. The layouts of
+the code memory, the host and the channel manager stop in clock-tree
+synthesis, and `make pnr` of the whole top stops in floorplanning, see the
+known issues.
 
 The synthesized top at 8 channels and 64 lanes also runs in Icarus with the
 platform's RVT cell models and our own RAM macro models, with zero delays.
