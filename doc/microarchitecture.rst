@@ -66,7 +66,11 @@ the sample FIFO in ``ppy_ingress_fifo``. Everything else runs on
 ``core_clk`` (409.2 MHz), including both AXI ports. The only data crossing
 is the FIFO, whose Gray-coded pointers pass through ``ppy_sync_cell`` (two
 flops). Single-bit crossings also use ``ppy_sync_cell``, and no other
-signal crosses.
+signal crosses. The FIFO storage itself is read on ``core_clk`` with no
+synchronizer, which is safe only while a word settles at the read register
+within the two clocks that the write pointer takes to cross and the pointer
+bits arrive with less than a period of skew. The SDC bounds those three
+paths to one period of the receiving clock (see the synthesis README).
 
 Both resets are asserted asynchronously, and the SoC releases each one
 synchronously to the clock of its domain (``core_rst_n`` is also the ARESETn
