@@ -1805,6 +1805,156 @@ class ppy_tb_test_acq_spc_code3 extends ppy_tb_search_test;
   endtask
 endclass
 
+// Searches of receiver noise on a 10.23 Mcps descriptor with the L1 chip-to-carrier ratio
+// (2^32 / 1,540), one fresh random code a length, each REC_ACQ checked against the model
+virtual class ppy_tb_acq_noise_search extends ppy_tb_search_test;
+  localparam int DescAided = 7;
+  localparam int FirstCodeSlot = 20;
+  localparam int TrackSlot = 3;
+  localparam bit [31:0] FirstDoppler = 32'd835_591;
+  localparam bit [31:0] DopplerStep = 32'd142_826;
+
+  int next_tag;
+  int next_slot;
+
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+    next_tag  = 300;
+    next_slot = FirstCodeSlot;
+  endfunction
+
+  task automatic setup_noise_search();
+    start_search_reader();
+    setup_search_bands();
+    env.set_descriptor(DescAided, 4, MOD_BPSK, 0, L5ChipRate, 0.7e6, 1540.0 * L5ChipRate);
+    env.set_ctrl(0, 1);
+    set_snapshot_threshold(4);
+  endtask
+
+  task automatic load_random_code(int len, output int slot);
+    bit code[];
+    random_code(code, len);
+    slot = next_slot++;
+    env.load_code(slot, code);
+  endtask
+
+  // One ACQ of a loaded code, waited on to its REC_ACQ
+  task automatic search_once(int slot, int len, int spc_code, int fold_code, int tcoh,
+                             int bin_count, bit reuse = 0, bit window = 0, int window_start = 0,
+                             int window_len = 0);
+    bit [31:0] args[6];
+    int id;
+    string what = $sformatf(
+        "ACQ len %0d spc %0d fold %0d T %0d", len, 1 << spc_code, 1 << fold_code,
+        tcoh * len * (1 << spc_code)
+    );
+    if (window) what = {what, $sformatf(" window %0d+%0d", window_start, window_len)};
+    acq_args(args, next_tag++, DescAided, slot, spc_code, fold_code, len, 1, tcoh, FirstDoppler,
+             DopplerStep, bin_count, 0, reuse, window, window_start, window_len);
+    acq(args, ACK_OK, what, id);
+    if (id < 0 || !launches[id].acked || env.ack_status(launches[id].ack) != ACK_OK) return;
+    wait_acq_record(id, what);
+    if (launches[id].have_record && launches[id].result == null)
+      $error("%s: REC_ACQ with flags %h was not checked against the model", what,
+             record_flags(launches[id].record));
+  endtask
+
+  task automatic search_fresh_code(int len, int spc_code, int fold_code, int tcoh, int bin_count,
+                                   bit window = 0, int window_start = 0, int window_len = 0);
+    int slot;
+    load_random_code(len, slot);
+    search_once(slot, len, spc_code, fold_code, tcoh, bin_count, 0, window, window_start,
+                window_len);
+  endtask
+
+  // Up to eight channels on a 1,023-chip code, so the correlator reads the code memory while
+  // the search does
+  task automatic start_tracking();
+    bit code[];
+    longint unsigned start;
+    int channels = env.num_channels < 8 ? env.num_channels : 8;
+    random_code(code, 1023);
+    env.load_code(TrackSlot, code);
+    for (int c = 0; c < channels; c++) begin
+      ppy_tb_signal signal = short_signal(
+          code, env.fe.core_time + 64'(rng.below(4092)), real'(rng.range(-900, 900))
+      );
+      env.fe.signals.push_back(signal);
+      env.track(c, DescFixed, signal, TrackSlot, 2, 4, 1, 120, 0, 8, start);
+    end
+  endtask
+endclass
+
+// Folded searches whose coherent interval is the shortest the search admits (T = NL + 64) or
+// a few samples longer, four bins each so that several main passes follow one another
+class ppy_tb_test_acq_fold_min_interval extends ppy_tb_acq_noise_search;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 2_000_000;
+  endfunction
+
+  task automatic body();
+    int shortest = env.num_lanes + 64;
+    int slot;
+    setup_noise_search();
+
+    // Fold 2 and fold 4 on one snapshot at spc 1
+    load_random_code(shortest, slot);
+    search_once(slot, shortest, 0, 1, 1, 4);
+    search_once(slot, shortest, 0, 2, 1, 4, 1);
+
+    // Fold 4 at spc 2 on a code of half the length
+    search_fresh_code(shortest / 2, 1, 2, 1, 4);
+
+    // T = NL + 68 and NL + 80
+    search_fresh_code(shortest + 4, 0, 2, 1, 4);
+    search_fresh_code(shortest + 16, 0, 2, 1, 4);
+  endtask
+endclass
+
+// Searches of codes whose last 64-chip word holds one to three chips: len NL + 1 at tcoh 2,
+// spc 1 and 2, fold 1 and 2, and a one-chip window. The ACQs after the first run while
+// channels track. Folded ACQs keep T at least NL + 128, away from the shortest intervals that
+// acq_fold_min_interval runs.
+class ppy_tb_test_acq_partial_word extends ppy_tb_acq_noise_search;
+  localparam int BlockClocks = 10_240;
+
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 3_000_000;
+  endfunction
+
+  // Shortest length of at least minimum chips whose last word holds tail chips
+  static function int tail_length(int tail, int minimum);
+    return 64 * ((minimum - tail + 63) / 64) + tail;
+  endfunction
+
+  task automatic body();
+    int shortest = env.num_lanes + 64;
+    int len, bin_clocks;
+    setup_noise_search();
+    search_fresh_code(env.num_lanes + 1, 0, 0, 2, 1);
+
+    start_tracking();
+    search_fresh_code(tail_length(1, shortest / 2), 1, 0, 1, 1);
+    search_fresh_code(tail_length(2, shortest + 64), 0, 1, 1, 1);
+    search_fresh_code(tail_length(2, shortest / 2 + 32), 1, 1, 1, 1);
+
+    // Enough bins that the passes outlast a block, so they meet every tracking slot
+    len = tail_length(3, shortest);
+    bin_clocks = 2 * len * ((len + env.num_lanes - 1) / env.num_lanes);
+    search_fresh_code(len, 0, 0, 2, (BlockClocks + bin_clocks - 1) / bin_clocks);
+
+    search_fresh_code(tail_length(1, shortest), 0, 0, 1, 1, 1, 10, 1);
+  endtask
+endclass
+
 // Returns the search test of that name, or null when there is none
 function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
   ppy_tb_test_acq_bpsk acq_bpsk;
@@ -1818,6 +1968,8 @@ function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
   ppy_tb_test_acq_spc_code3 acq_spc_code3;
   ppy_tb_test_acq_handoff_spc1 acq_handoff_spc1;
   ppy_tb_test_acq_handoff_sweep acq_handoff_sweep;
+  ppy_tb_test_acq_fold_min_interval acq_fold_min_interval;
+  ppy_tb_test_acq_partial_word acq_partial_word;
   ppy_tb_test sync_test;
   case (name)
     "acq_bpsk": begin
@@ -1875,6 +2027,14 @@ function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
     "acq_handoff_wrap": begin
       acq_handoff_sweep = new(env, 0, 1);
       return acq_handoff_sweep;
+    end
+    "acq_fold_min_interval": begin
+      acq_fold_min_interval = new(env);
+      return acq_fold_min_interval;
+    end
+    "acq_partial_word": begin
+      acq_partial_word = new(env);
+      return acq_partial_word;
     end
     default: begin
       sync_test = make_sync_test(name, env);

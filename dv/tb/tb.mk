@@ -29,7 +29,7 @@ TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 # C++ optimization of each build. The small build runs nearly every test, so
 # its per-cycle code and the runtime library get -O2, which runs about 6%
-# faster than -O1. The full build runs three tests and is several times the
+# faster than -O1. The full build runs five tests and is several times the
 # size, so -O1 keeps its compile short. The slow-path code (constructors and
 # the coverage tables) stays at Verilator's -O0 in both.
 TB_CXX_OPT_small := OPT_FAST=-O2 OPT_GLOBAL=-O2
