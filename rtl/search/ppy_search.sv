@@ -375,6 +375,7 @@ module ppy_search
       .clk                        (core_clk),
       .rst_n                      (core_rst_n),
       .flush                      (kill),
+      .restart                    (peaks_clear),
       .code_slot                  (job.fields.code_slot),
       .code_len                   (job.fields.code_len),
       .fold_log                   (job.fields.fold_log),

@@ -17,6 +17,7 @@ module ppy_search_checker
     input logic [PRIMARY_ADDR_W-1:0] search_code_read_addr,
     input logic    code_search_read_ready,
     input logic    replay_valid,
+    input logic    replay_pass_first,
     input logic    running_ready,
     input logic    replica_swap,
     input logic    preload_done,
@@ -65,11 +66,15 @@ module ppy_search_checker
   ack_bound :
   assert property (ack_count <= 4'(ACK_FIFO_DEPTH));
 
-  // The replay never waits for a code word, and the shadow is full at a swap
+  // Whenever the lanes take a sample, the running replica holds its code
+  // word and, from two chips before the end of that word, the word after it.
+  // Every pass starts on a shadow that is completely preloaded.
   replica_in_time :
   assert property (replay_valid |-> running_ready);
   shadow_in_time :
   assert property (replica_swap |-> preload_done);
+  pass_after_swap :
+  assert property (replay_pass_first |-> $past(replica_swap));
 
   // The scanner reads the bank of a finished pass, never one being summed
   banks_apart :

@@ -2,9 +2,11 @@
 //
 // Takes one ACQ at a time from the queue, runs or reuses its capture, then
 // sets up each Doppler bin with the serial multiplier while the previous bin's
-// passes replay the snapshot, so passes run back to back. After the last pass
-// drains through the power unit and the peak scanner, it sorts the peaks, runs
-// the post-passes that the post-pass unit asks for, and issues the record.
+// passes replay the snapshot. A pass opens only on a completely preloaded
+// replica, so passes run back to back unless the preload is late, and then
+// the replay waits for it. After the last pass drains through the power unit
+// and the peak scanner, it sorts the peaks, runs the post-passes that the
+// post-pass unit asks for, and issues the record.
 module ppy_search_sequencer
   import ppy_pkg::*;
   import ppy_search_pkg::*;
@@ -162,6 +164,9 @@ module ppy_search_sequencer
   logic [LANE_W:0] lanes_per_pass;
   logic [PHASE_SAMPLES_W-1:0] first_phase_q;
   logic start_first_pass;
+  logic pass_end;
+  logic resume;
+  logic pass_waiting_q;
   logic opening;
   logic opening_new_bin;
   logic preload_pending_q;
@@ -344,9 +349,13 @@ module ppy_search_sequencer
     end
   end
 
-  // Pass bookkeeping at the first sample of every pass
+  // Pass bookkeeping at the first sample of every pass. A pass that ends
+  // before the replica of the next one is preloaded stops the replay, and the
+  // next pass opens when the preload is done.
   assign start_first_pass = state_q == S_PRELOAD && preload_done && !setup_ready_q;
-  assign opening = start_first_pass || (pass_running_q && sample_last_of_pass && !pass_last_q);
+  assign pass_end = pass_running_q && sample_last_of_pass && !pass_last_q;
+  assign resume = pass_waiting_q && preload_done;
+  assign opening = start_first_pass || (pass_end && preload_done) || resume;
   assign opening_new_bin = start_first_pass || next_is_new_bin;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -398,8 +407,8 @@ module ppy_search_sequencer
 
   // Preloads: a fresh start for a new bin once its setup is ready, or a
   // copy of the running unit one clock after a pass opens the next group.
-  assign preload_fresh = setup_ready_q && !preload_pending_q &&
-      (state_q == S_PRELOAD || (state_q == S_PASSES && pass_running_q && sample_q != '0));
+  assign preload_fresh = setup_ready_q && !preload_pending_q && (state_q == S_PRELOAD ||
+      (state_q == S_PASSES && ((pass_running_q && sample_q != '0) || pass_waiting_q)));
   assign preload_copy = pass_running_q && sample_q == SNAP_SAMPLES_W'(1) && more_groups &&
       !pass_last_q;
   assign preload_rate = setup_rate_q;
@@ -470,6 +479,7 @@ module ppy_search_sequencer
       gap_flag_q <= 1'b0;
       setup_ready_q <= 1'b0;
       pass_running_q <= 1'b0;
+      pass_waiting_q <= 1'b0;
       counting_q <= 1'b0;
       post_pass_q <= 1'b0;
     end else begin
@@ -535,7 +545,7 @@ module ppy_search_sequencer
             setup_rate_q <= RATE_W'((MUL_PRODUCT_W'(1) << (32 - 32'(job_q.fields.spc_log))) +
                                     mul_product);
             setup_ready_q <= 1'b1;
-            state_q <= pass_running_q ? S_PASSES : S_PRELOAD;
+            state_q <= (pass_running_q || pass_waiting_q) ? S_PASSES : S_PRELOAD;
           end
         end
 
@@ -585,10 +595,21 @@ module ppy_search_sequencer
         default: state_q <= S_IDLE;
       endcase
 
+      // Replay stop and restart around a late preload
+      if (pass_end && !preload_done) begin
+        pass_running_q <= 1'b0;
+        pass_waiting_q <= 1'b1;
+      end
+      if (resume) begin
+        pass_running_q <= 1'b1;
+        pass_waiting_q <= 1'b0;
+      end
+
       // ABORT and gap end the running search at once
       if (starting && job_aborted_q && !sequencer_ack_wait) state_q <= S_IDLE;
       if (kill) begin
         pass_running_q <= 1'b0;
+        pass_waiting_q <= 1'b0;
         setup_ready_q  <= 1'b0;
         if (starting) begin
           state_q <= sequencer_ack_wait ? state_q : S_IDLE;

@@ -1,7 +1,8 @@
 # Search unit test, targets test-search-build, test-search and search-targets
 SEARCH_BUILD ?= $(BUILD)/search
 SEARCH_SOURCES := -F $(RTL)/common/common.f -F $(RTL)/code_mem/code_mem.f \
-	-F $(RTL)/search/search.f -F $(RTL)/search/search_checkers.f dv/unit/search/tb_search.sv
+	-F $(RTL)/search/search.f -F $(RTL)/search/search_checkers.f \
+	-F $(RTL)/code_mem/code_mem_checkers.f dv/unit/search/tb_search.sv
 
 # The 512-lane model runs one short search, so nearly all of its cost is the
 # compile of the unrolled lanes. Its C++ is built without optimization, which

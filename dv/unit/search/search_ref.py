@@ -435,6 +435,8 @@ def gen(out, lanes):
             expected.append(f"idle {name} {RESET_STATE}")
         if record is not None:
             expected.append(f"rec {name} " + ' '.join(f'{w:016x}' for w in record))
+        if event == 'late':
+            expected.append(f"waits {name} 1")
 
     def lookup_step(name, tag, acq=None, peaks=(), s0=None):
         # An entry is found for every valid peak of the newest untruncated result of the tag
@@ -743,6 +745,67 @@ def gen(out, lanes):
     peaks, noise, cells, passes = search(acq, bits_a, codes, lanes)
     acq_step('near_last_cell', acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
 
+    # Coherent intervals of the shortest admitted length, NL + 64 samples, at spc 1, 2 and 4
+    # with fold 2 and 4 and over several bins, so the replica preload of each new bin has the
+    # least time before its pass. Also two groups a bin, a window and sideband mode.
+    short_t = lanes + 64
+    short_t_cases = {}
+    for name, tag, spc_log, fold_log, bins, nnc, extra in (
+            ('short_t_fold2', 0x800, 0, 1, 4, 1, {}),
+            ('short_t_fold4', 0x801, 0, 2, 4, 1, {}),
+            ('short_t_spc2_fold4', 0x802, 1, 2, 4, 2, {}),
+            ('short_t_groups', 0x803, 0, 0, 3, 1, {}),
+            ('short_t_window', 0x804, 0, 1, 3, 1, dict(window=1, wstart=30, wlen=20)),
+            ('short_t_sideband', 0x805, 2, 2, 3, 1,
+             dict(modulation=1, subcarrier=0x02000000, sideband=1))):
+        length = short_t >> spc_log
+        bits = load_code(8 + (tag & 0xF), length)
+        acq = Acq(tag=tag, slot=8 + (tag & 0xF), length=length, spc_in=8, spc_log=spc_log,
+                  fold_log=fold_log, tcoh=1, nnc=nnc, first=-0x40000, step=0x20000, bins=bins,
+                  **extra)
+        assert acq.check(lanes) == 'OK', name
+        s_, fold, d, t, n, pf, p0, npn = acq.derived(lanes)
+        codes = make_signal(rng, bits, acq, n, (37 * tag) % (length << spc_log), 0.0, 0.6)
+        idx = snapshot(codes)
+        peaks, noise, cells, passes = search(acq, bits, codes, lanes)
+        acq_step(name, acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
+        short_t_cases[name] = (acq, bits, idx, codes)
+
+    # Three of them again with every preload seen done N clocks late, so the replay stops
+    # before each pass and the lane array, power unit and scanner see idle clocks between
+    # passes, with two groups a bin, with nnc 2 and post-passes, and in sideband mode
+    for number, name in enumerate(('short_t_groups', 'short_t_spc2_fold4', 'short_t_sideband')):
+        acq, bits, idx, codes = short_t_cases[name]
+        acq.tag = 0x808 + number
+        peaks, noise, cells, passes = search(acq, bits, codes, lanes)
+        acq_step(f'{name}_late', acq, idx, 'OK',
+                 record_words(peaks, noise, cells, passes, acq.tag), event='late',
+                 delay=acq.derived(lanes)[4])
+
+    # Codes whose last word holds one to three chips, so the replica streams cross that word
+    # within a clock or two at spc 1, also at spc 2, with fold 2, with a one-chip window, and
+    # with a code Doppler that steps two chips at a time and can jump over the one-chip word
+    for name, tag, length, spc_log, fold_log, tcoh, nnc, extra in (
+            ('short_word1', 0x810, 65, 0, 0, 2, 1, {}),
+            ('short_word2', 0x811, 130, 0, 0, 1, 1, {}),
+            ('short_word3', 0x812, 195, 0, 0, 1, 1, {}),
+            ('short_word_spc2', 0x813, 193, 1, 0, 1, 1, {}),
+            ('short_word_fold2', 0x814, 194, 0, 1, 1, 1, {}),
+            ('short_word_window', 0x815, 193, 0, 0, 1, 1, dict(window=1, wstart=10, wlen=1)),
+            ('short_word_jump', 0x816, 65, 0, 0, 4, 2,
+             dict(spc_in=63, ratio=0xFFFFFFFF, first=0x01000000, step=0x00800000, bins=2))):
+        bits = load_code(16 + (tag & 0xF), length)
+        fields = dict(spc_in=8, first=0x000CC007, bins=1)
+        fields.update(extra)
+        acq = Acq(tag=tag, slot=16 + (tag & 0xF), length=length, spc_log=spc_log,
+                  fold_log=fold_log, tcoh=tcoh, nnc=nnc, **fields)
+        assert acq.check(lanes) == 'OK', name
+        s_, fold, d, t, n, pf, p0, npn = acq.derived(lanes)
+        codes = make_signal(rng, bits, acq, n, (53 * tag) % (length << spc_log), 0.0, 0.6)
+        idx = snapshot(codes)
+        peaks, noise, cells, passes = search(acq, bits, codes, lanes)
+        acq_step(name, acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
+
     with open(f'{out}/codes.hex', 'w') as f:
         for addr in sorted(code_words):
             f.write(f'{addr:04x} {code_words[addr]:016x}\n')
@@ -774,6 +837,7 @@ def check(out):
     got_words = {}
     got_idle = {}
     got_clock = {}
+    got_waits = {}
     ack_order = []
     for g in got:
         if g[0] == 'ack':
@@ -789,6 +853,8 @@ def check(out):
             got_idle.setdefault(g[1], []).append(g[2:])
         elif g[0] == 'clock' and len(g) == 4:
             got_clock.setdefault(g[1], []).append([int(x) for x in g[2:]])
+        elif g[0] == 'waits' and len(g) == 3:
+            got_waits.setdefault(g[1], []).append(int(g[2]))
         elif g[0] != 'end':
             print(f'FAIL: unparsed log line {" ".join(g)}')
             return 1
@@ -816,6 +882,10 @@ def check(out):
             ok = len(have) == 1 and have[0][0] >= int(e[2]) and have[0][1] == 0
             detail = (f'lane clock edges (search, idle) {have}, expected at least {e[2]} '
                       f'and 0')
+        elif e[0] == 'waits':
+            have = got_waits.get(name, [])
+            ok = len(have) == 1 and have[0] >= int(e[2])
+            detail = f'clocks the replay waited for late preloads {have}, expected at least {e[2]}'
         elif e[0] == 'noack':
             have = got_acks.get(name, [])
             ok = not have
@@ -868,29 +938,59 @@ def target_acq():
 
 
 def gen_targets(out, lanes):
-    """Stimulus and expected record for the measured search."""
+    """Stimulus and expected records for the measured search, followed by searches at the
+    shortest coherent interval, NL + 64 samples, with folding at spc 1 and 2, and on a code
+    whose last word holds one chip."""
     rng = np.random.default_rng(23)
     bits = [int(v) for v in rng.integers(0, 2, 1023)]
     acq = target_acq()
     s_, fold, d, t, n, pf, p0, npn = acq.derived(lanes)
     codes = make_signal(rng, bits, acq, n, 1500, 0.0, 0.6)
     peaks, noise, cells, passes = search(acq, bits, codes, lanes)
+    code_words = {}
+    snaps = []
+    steps = []
+    expected = []
+
+    def add(name, acq, bits, codes, peaks, noise, cells, passes):
+        for w in range(-(-acq.length // 64)):
+            code_words[acq.slot * 32 + w] = sum(bits[w * 64 + j] << j for j in range(64)
+                                                if w * 64 + j < acq.length)
+        n = acq.derived(lanes)[4]
+        snaps.append([sum(codes[w * 16 + j] << (4 * j) for j in range(16) if w * 16 + j < n)
+                      for w in range(-(-n // 16))])
+        steps.append(f"{name} 1 {' '.join(f'{a:08x}' for a in acq.args())} "
+                     f"{acq.spc_in} {acq.modulation} {acq.ratio:08x} {acq.subcarrier:08x} "
+                     f"{len(snaps) - 1} none 0")
+        expected.append(f'ack {name} 00')
+        expected.append(f'rec {name} ' + ' '.join(
+            f'{w:016x}' for w in record_words(peaks, noise, cells, passes, acq.tag)))
+
+    add('full_search', acq, bits, codes, peaks, noise, cells, passes)
+    short_t = lanes + 64
+    for name, tag, slot, spc_log, fold_log, length in (
+            ('short_t_fold2', 0x602, 2, 0, 1, short_t),
+            ('short_t_fold4', 0x603, 3, 0, 2, short_t),
+            ('short_t_spc2_fold4', 0x604, 4, 1, 2, short_t // 2),
+            ('short_word', 0x605, 6, 0, 0, lanes + 1)):
+        code = [int(v) for v in rng.integers(0, 2, length)]
+        extra = Acq(tag=tag, slot=slot, length=length, spc_in=4, spc_log=spc_log,
+                    fold_log=fold_log, ratio=0x002A8E4C, tcoh=-(-short_t // (length << spc_log)),
+                    nnc=1, first=835591, step=142826, bins=1 if name == 'short_word' else 4)
+        assert extra.check(lanes) == 'OK', name
+        n = extra.derived(lanes)[4]
+        noise_codes = [int(v) for v in rng.integers(0, 16, n)]
+        add(name, extra, code, noise_codes, *search(extra, code, noise_codes, lanes))
     with open(f'{out}/codes.hex', 'w') as f:
-        for w in range(16):
-            word = sum(bits[w * 64 + j] << j for j in range(64) if w * 64 + j < 1023)
-            f.write(f'{w:04x} {word:016x}\n')
+        for addr in sorted(code_words):
+            f.write(f'{addr:04x} {code_words[addr]:016x}\n')
     with open(f'{out}/snapshots.hex', 'w') as f:
-        words = [sum(codes[w * 16 + j] << (4 * j) for j in range(16) if w * 16 + j < n)
-                 for w in range(-(-n // 16))]
-        f.write(f'0 {len(words)}\n' + ''.join(f'{w:016x}\n' for w in words))
+        for i, words in enumerate(snaps):
+            f.write(f'{i} {len(words)}\n' + ''.join(f'{w:016x}\n' for w in words))
     with open(f'{out}/steps.txt', 'w') as f:
-        f.write(f"full_search 1 {' '.join(f'{a:08x}' for a in acq.args())} "
-                f"{acq.spc_in} {acq.modulation} {acq.ratio:08x} {acq.subcarrier:08x} 0 none 0\n")
+        f.write('\n'.join(steps) + '\n')
     with open(f'{out}/expected.txt', 'w') as f:
-        f.write('ack full_search 00\n')
-        f.write('rec full_search ' +
-                ' '.join(f'{w:016x}' for w in record_words(peaks, noise, cells, passes, acq.tag)) +
-                '\n')
+        f.write('\n'.join(expected) + '\n')
 
 
 def targets(out, lanes):

@@ -6,7 +6,7 @@ module tb_search #(
   import ppy_search_pkg::*;
 
   localparam int MAX_STEPS = 256;
-  localparam int MAX_SNAPS = 32;
+  localparam int MAX_SNAPS = 64;
   localparam int WATCHDOG = 4_000_000;
   localparam int LOOKUP_OPCODE = 9;
   localparam int ABORT_ID_BASE = 1000;
@@ -57,6 +57,12 @@ module tb_search #(
   logic search_mgr_lookup_found;
   acq_handoff_t search_mgr_lookup;
 
+  logic corr_code_prime_valid = 1'b0;
+  code_prime_t corr_code_prime = '0;
+  logic corr_code_group_valid = 1'b0;
+  logic corr_code_group_start = 1'b0;
+  code_group_t corr_code_group = '0;
+
   ppy_search #(
       .NUM_LANES(NUM_LANES)
   ) u_dut (
@@ -68,11 +74,11 @@ module tb_search #(
       .core_clk                   (core_clk),
       .core_rst_n                 (core_rst_n),
       .host_code_boc_mask         ('0),
-      .corr_code_prime_valid      (1'b0),
-      .corr_code_prime            ('0),
-      .corr_code_group_valid      (1'b0),
-      .corr_code_group_start      (1'b0),
-      .corr_code_group            ('0),
+      .corr_code_prime_valid      (corr_code_prime_valid),
+      .corr_code_prime            (corr_code_prime),
+      .corr_code_group_valid      (corr_code_group_valid),
+      .corr_code_group_start      (corr_code_group_start),
+      .corr_code_group            (corr_code_group),
       .code_corr_replica_valid    (code_corr_replica_valid),
       .code_corr_replica          (code_corr_replica),
       .search_code_read_valid     (search_code_read_valid),
@@ -89,6 +95,70 @@ module tb_search #(
       .code_host_write_ready      (code_host_write_ready),
       .host_code_write            (host_code_write)
   );
+
+  // Tracking load on the code memory. The correlator's slot schedule is
+  // played throughout: a prime of the next slot's code 12 clocks before each
+  // slot start, then 132 groups at just under half a chip a sample, the
+  // fastest code the correlator takes, so its streamers read the primary
+  // table as often as they ever do. Each slot starts at a new random chip.
+  localparam int SLOT_CLOCKS = 136;
+  localparam int SLOT_GROUPS = 132;
+  localparam int PRIME_CLOCK = SLOT_CLOCKS - 12;
+  localparam int LOAD_CODE_SLOT = 200;
+  localparam int LOAD_CODE_LEN = 10230;
+  localparam int LOAD_STEP = 32'h0000_7D70;  // 0.49 chip in 16 fraction bits
+
+  int slot_clock;
+  bit load_running;
+  longint load_position;
+  longint primed_position;
+
+  always @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      slot_clock <= PRIME_CLOCK;
+      load_running <= 1'b0;
+      corr_code_prime_valid <= 1'b0;
+      corr_code_group_valid <= 1'b0;
+      corr_code_group_start <= 1'b0;
+    end else begin
+      corr_code_prime_valid <= 1'b0;
+      corr_code_group_valid <= 1'b0;
+      corr_code_group_start <= 1'b0;
+      if (slot_clock == PRIME_CLOCK) begin
+        primed_position = longint'($urandom_range(LOAD_CODE_LEN - 1)) << 16;
+        corr_code_prime_valid <= 1'b1;
+        corr_code_prime <= '{
+            sec_index: '0,
+            chip: CHIP_W'(primed_position >> 16),
+            cfg: '{
+                sec_polarity: 1'b0,
+                sec_wipe: 1'b0,
+                sec_len: '0,
+                sec_slot: '0,
+                modulation: MOD_BPSK,
+                code_len: CHIP_W'(LOAD_CODE_LEN),
+                code_slot: CODE_SLOT_W'(LOAD_CODE_SLOT)
+            }
+        };
+      end
+      // After a reset the first group is a slot start
+      if (slot_clock < SLOT_GROUPS && (load_running || slot_clock == 0)) begin
+        code_group_t group;
+        longint position;
+        group = '0;
+        position = (slot_clock == 0) ? primed_position : load_position;
+        for (int n = 0; n < SAMPLES_PER_WORD; n++) begin
+          group.chip[n] = CHIP_W'(((position + longint'(n) * LOAD_STEP) >> 16) % LOAD_CODE_LEN);
+        end
+        load_position <= position + SAMPLES_PER_WORD * LOAD_STEP;
+        corr_code_group_valid <= 1'b1;
+        corr_code_group_start <= slot_clock == 0;
+        corr_code_group <= group;
+        load_running <= 1'b1;
+      end
+      slot_clock <= (slot_clock == SLOT_CLOCKS - 1) ? 0 : slot_clock + 1;
+    end
+  end
 
   // Steps
   string step_name[MAX_STEPS];
@@ -108,6 +178,7 @@ module tb_search #(
   string name_of_tag[int];
   int snap_of_tag[int];
   bit hold_of_tag[int];
+  bit late_of_tag[int];
   int log_file;
   string dir;
   bit holding = 1'b0;
@@ -234,6 +305,23 @@ module tb_search #(
     end
   end
 
+  // Clocks in which the replay waits between passes for a replica preload,
+  // and the least lead of a preload over the end of the pass before
+  int wait_clocks = 0;
+  int lead_clocks = 0;
+  int lead_least = -1;
+  always @(posedge core_clk) begin
+    if (search_host_record_valid && host_search_record_ready) begin
+      wait_clocks <= 0;
+      lead_least  <= -1;
+    end else begin
+      if (u_dut.u_sequencer.pass_waiting_q) wait_clocks <= wait_clocks + 1;
+      if (u_dut.u_sequencer.pass_end && (lead_least < 0 || lead_clocks < lead_least))
+        lead_least <= u_dut.preload_done ? lead_clocks : 0;
+    end
+    lead_clocks <= u_dut.preload_done ? lead_clocks + 1 : 0;
+  end
+
   // Monitors
   always @(posedge core_clk) begin
     if (core_rst_n && search_host_ack_valid && host_search_ack_ready) begin
@@ -247,9 +335,30 @@ module tb_search #(
       line = {line, $sformatf(" %016x", search_host_record.payload[64*beat+:64])};
       line = {line, $sformatf(" %x", search_host_record.flags)};
       $fdisplay(log_file, "%s", line);
-      $display("%s record: passes %0d, cycles %0d",
+      if (late_of_tag.exists(int'(search_host_record.payload[320+:16])) &&
+          late_of_tag[int'(search_host_record.payload[320+:16])])
+        $fdisplay(log_file, "waits %s %0d", name_of_tag[int'(search_host_record.payload[320+:16])],
+                  wait_clocks);
+      $display("%s record: passes %0d, cycles %0d, replay stopped %0d clocks, preload lead %0d",
                name_of_tag[int'(search_host_record.payload[320+:16])],
-               search_host_record.payload[336+:18], 64 * search_host_record.payload[354+:30]);
+               search_host_record.payload[336+:18], 64 * search_host_record.payload[354+:30],
+               wait_clocks, lead_least);
+    end
+  end
+
+  // Late preloads. While a step marked late runs, the sequencer sees each
+  // replica preload done only some clocks after it is, so the replay stops
+  // between passes and the lanes, power unit and scanner see idle clocks.
+  int late_clocks = 0;
+  initial begin
+    forever begin
+      @(posedge u_dut.u_replica.preload_done_q);
+      if (late_clocks > 0) begin
+        force u_dut.preload_done = 1'b0;
+        repeat (late_clocks) @(posedge core_clk);
+        @(negedge core_clk);
+        release u_dut.preload_done;
+      end
     end
   end
 
@@ -356,6 +465,8 @@ module tb_search #(
         name_of_tag[tag] = step_name[step];
         snap_of_tag[tag] = step_snap[step];
         hold_of_tag[tag] = step_event[step] == "hold";
+        late_of_tag[tag] = step_event[step] == "late";
+        if (step_event[step] == "late") late_clocks = step_delay[step];
         if (step_event[step] == "hold") holding = 1'b1;
       end
       host_search_cmd_valid = 1'b1;
@@ -394,6 +505,7 @@ module tb_search #(
       // The next command follows after a fixed delay instead of an idle unit
       if (step_event[step] == "follow") repeat (step_delay[step]) @(posedge core_clk);
       else if (!holding) wait_idle();
+      late_clocks = 0;
       // Lane clock edges over the search, then over an idle stretch
       if (step_event[step] == "clock") begin
         longint edges_idle;
