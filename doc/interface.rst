@@ -1289,7 +1289,15 @@ Passes and cycles
 
 There are bins × *G*\ :sub:`b` main passes, and with *V* valid peaks there
 are *V* unfolding passes when *L* > 1 and one refinement pass when *V* > 0.
-Every pass takes *N* clocks. The main passes run back to back. The
+Every pass replays its *N* samples in *N* consecutive clocks, and a pass
+never starts before the replica for it is completely preloaded. The replica
+of a main pass is preloaded while the pass before it replays. For the first
+group of a bin the preload takes the bin setup, the first code words and one
+value a clock, and is done about ``NL`` + 36 clocks after that pass starts.
+For a later group it is done about ``NL`` clocks after. Because *T* is at
+least ``NL`` + 64, the preload is done before the pass before it ends in
+every ACQ the checks admit, so the main passes run back to back. A preload
+that is late all the same holds the next pass until it is done. The
 post-passes need the sorted peak list, and the refinement pass needs every
 unfolding result, so the post-passes run one at a time, each from its own
 replica preload to the drain of its sums. With the capture excluded the
@@ -1302,7 +1310,8 @@ unit and the peak scanner (about 2 × ``NL`` clocks), the multiplier products
 that set up the post-passes and the code refinement (a few tens of clocks
 per peak), and for every
 post-pass its replica preload of ``NL`` / *L* or ``NL`` / 16 values and its
-drain through the power unit (about ``NL`` clocks). The cycle count in the
+drain through the power unit (about ``NL`` clocks). Clocks that a main pass
+waits for a late preload would also count in *t*. The cycle count in the
 record counts core clocks from the start of the first pass to the record.
 
 The requirements' pass formula counts the main passes only, *N* × bins ×

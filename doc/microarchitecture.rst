@@ -1215,7 +1215,7 @@ Modules and state
      - snapshot RAM, its validity, decimation, length and S0
    * - ``ppy_search_replica``
      - two replica stream units with their code words
-     - chip, fraction and rate of up to four sub-streams per unit, two words each
+     - chip, fraction and rate of up to four sub-streams per unit, two words each, and the first word of the code
    * - ``ppy_search_lanes``
      - carrier wipe, replica registers, coherent sums and unload
      - active and shadow replica codes, lane sums and capture chain of every lane, and the sums of every segment
@@ -1297,9 +1297,9 @@ A search steps through these states:
    * - ``S_SIDEBAND``, ``S_SETUP_CARRIER``, ``S_SETUP_DOPPLER``, ``S_SETUP_RATE``
      - one product each on the serial multiplier (sideband word × D, Doppler × D, Doppler × ratio, code Doppler × D)
    * - ``S_PRELOAD``
-     - first replica preload, then the passes start
+     - replica preload of the first pass or of a post-pass, which starts when the preload is done
    * - ``S_PASSES``
-     - main passes back to back, with the setup of the next bin running while the current bin replays
+     - main passes, each opened on a complete replica preload, with the setup of the next bin running while the current bin replays
    * - ``S_DRAIN``
      - wait for the last pass to leave the lanes, the power unit and the scanner
    * - ``S_SORT``
@@ -1311,12 +1311,23 @@ A search steps through these states:
 
 The serial multiplier takes eight bits of its unsigned operand a clock and
 registers each partial product before the add. A bin setup needs three
-products (the sideband word is formed once per search), which take far
-less than one pass, so the next bin is always ready at its pass boundary.
-The bin setup and the post-passes share the one multiplier. The sequencer
-only multiplies before the last main pass ends and the post-pass unit only
-after ``S_SORT``, and ``ppy_search`` hands the multiplier to the post-pass
-unit while it is active.
+products (the sideband word is formed once per search), about 25 clocks
+from the start of the last pass of the bin before, and the fresh replica
+preload of the new bin starts as soon as it is ready. The bin setup and the
+post-passes share the one multiplier. The sequencer only multiplies before
+the last main pass ends and the post-pass unit only after ``S_SORT``, and
+``ppy_search`` hands the multiplier to the post-pass unit while it is
+active.
+
+A pass opens only when the replica preload for it is done
+(``preload_done``). At the last sample of a pass the sequencer opens the
+next one in the same clock if the preload is done, so the passes run back
+to back. Otherwise it stops the replay after that sample and opens the next
+pass in the clock in which the preload is done. The first pass and every
+post-pass wait for their preload in ``S_PRELOAD`` in the same way. The
+Replica streams section shows that a preload is done in time in every
+search the checks admit, so in normal operation the replay never stops. The
+unit test forces the stop to check the stages behind the replay.
 
 The peak list is sorted in place by six compare-and-swap steps on
 neighbouring slots, one a clock, which is a stable bubble sort of four. The
@@ -1327,8 +1338,13 @@ Main-pass pipeline
 ~~~~~~~~~~~~~~~~~~
 
 One snapshot sample a clock goes through the following stages. The pass
-boundary and interval markers travel with the sample, so nothing stops
-between passes.
+boundary and interval markers travel with the sample, so the stages behind
+the replay need no control of their own between passes. A stop of the
+replay before a pass only leaves them clocks without a sample, as before
+the first pass. In such a clock the lane and segment sums add zero, the
+replica registers and carrier phases hold, and no interval is open, since
+every interval ends with its pass. The power unit works on the unload and
+the scanner on a finished bank, so both only start later.
 
 .. list-table::
    :header-rows: 1
@@ -1459,20 +1475,78 @@ shadow register for the next pass, either from a new start phase (a new
 bin) or from a copy of the running unit (the next group of the same bin).
 The active register takes the shadow at a pass boundary, marked by the
 ``swap`` flag that travels with the samples. Each unit has up to four fold
-sub-streams, each with its current and next code word read through the
-search port of the code memory, the running unit's requests first. A
-sub-stream needs a new word every 64 chips, and at one chip a sample that is
-one word every 64 clocks. Even fold 4 with both units busy asks for at most
-eight words in 64 clocks.
+sub-streams, each with its current word and the word after it, read through
+the search port of the code memory.
+
+The first word of the code is read once when a search starts and held for
+both units. The word after the last word of the code is word 0, and the
+last word can hold a single chip (len mod 64 = 1), which a stream at spc 1
+crosses in one clock, far less than a read takes. A step of two chips from
+the last chip of the word before it can even skip that word. So a step that
+lands in word 0 takes the held first word, and any other step into a new
+word takes the next word. For example, with len = 513 the stream goes from
+word 7 into word 8, which holds chip 512 only, and on into word 0. The read
+of word 8 was asked for when the stream entered word 7, and word 0 is held.
+
+A sub-stream asks for the word after its current one in the clock after it
+moves into a new word, except in the last word of the code. It needs that
+word once it is within two chips of the end of its word, because one step
+moves at most two chips, and anywhere in the last word. A unit whose used
+sub-streams all have their current word and, where needed, the next one is
+primed. The shadow unit steps only while it is primed, and its preload is
+done only when all its values are shifted in and it is primed again, so the
+running unit starts every pass primed. The checker holds that the running
+unit is primed at every replayed sample (``replica_in_time``). This is
+stronger than having the current word, so a read that comes late fails the
+check before it could change a replica value.
+
+The reads are in time with room to spare. At spc 1 a sub-stream moves one
+chip a sample, plus the code Doppler, which is a few millionths of a chip
+for a real signal. With fold 4 and both units busy (the running unit
+replaying and the shadow preloading), eight sub-streams need a word every
+64 clocks each, one word every 8 clocks in all. The code memory offers the
+search port the table in every clock after one in which the correlator made
+no request, and a read taken then goes ahead of the correlator, so each
+correlator read takes at most two clocks from the search. The correlator's
+running streamer set reads at most one word per 16 clocks (its code moves
+less than 4 chips a clock) and the set being primed three words per slot of
+136 clocks. In any 64 clocks at most 8 correlator reads therefore take at
+most 16 clocks, and the search has the port in the other 48 or more.
+
+Now take a running sub-stream that moves into a new word in clock *c*. Its
+request is up in clock *c* + 1. Ahead of it can be the request already in
+the issue register (a word of the shadow unit or the first word of the code)
+and the requests of the other three running sub-streams (all four cross
+together when len / *L* is a multiple of 64), so it is at most the fifth
+grant. The grants take one offered clock each from *c* + 2 on, and the word
+is in its register two clocks after its grant, so it is there by *c* + 24.
+The stream enters its word at chip 0 or 1 and is within two chips of the
+end no earlier than *c* + 61, which leaves 37 clocks of slack at spc 1, 98
+at spc 2 and 220 at spc 4. The shadow unit's requests come after the
+running unit's and the first word, so a shadow sub-stream is at most the
+tenth grant and has its word by *c* + 29, still 32 clocks early. A preload
+therefore waits for words only at its start.
+
+A fresh preload takes its first words (two for each used sub-stream) and
+then one value a clock, and it is done one clock after it is primed. It
+starts when the bin setup is ready, about 25 clocks into the last pass of
+the bin before. The tightest case is the shortest coherent interval that the
+checks admit, *T* = ``NL`` + 64, at spc 1 with fold 4, where the preload is
+done 29 clocks before the pass boundary at 64 lanes (``make test-search``)
+and 28 clocks before it at 512 lanes (``make search-targets``), in both
+runs with the correlator's heaviest use of the code memory played
+throughout. The copy for the next group of a bin starts in the second clock
+of a pass and is done about ``NL`` clocks later.
 
 The request leaves the search from a register, so the code memory's
 arbiter and RAM address see a flop at the port. The picked request is
 loaded into that register when it is empty or granted, and its sub-stream is
 marked pending at once. Valid is never withdrawn. When the unit that a
-waiting request belongs to is loaded or flushed, the request still goes out,
-and the word that comes back one clock after the grant is dropped. No
-request is picked in a load clock, so a freshly loaded unit never gets a
-word meant for its earlier contents.
+waiting request belongs to is loaded or flushed, or a new search starts, the
+request still goes out, and the word that comes back one clock after the
+grant is dropped. No request is picked in a load clock, so a freshly loaded
+unit never gets a word meant for its earlier contents. A unit asks for words
+only from its load until it is swapped out.
 
 Lane split
 ~~~~~~~~~~
@@ -1574,8 +1648,9 @@ Order with the other units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The snapshot writer serves only the search. On the primary code table the
-correlator always goes first and host writes come after the search, and
-the checker holds that the replay never waits for a replica value. The ingress
+correlator goes first except in a clock in which the search was offered the
+table, and host writes come last. The Replica streams section shows that
+the search's reads are in time whatever the correlator reads. The ingress
 reports a capture's start (with S0), its end or its abort, and a sample gap
 at any time. The acknowledgment of an accepted ACQ waits for the end of its
 capture, so firmware gets the acknowledgment, then the REC_ACQ record
@@ -1586,8 +1661,10 @@ Timing
 ~~~~~~
 
 A pass takes *N* clocks for *N* snapshot samples, and the main passes run
-back to back. Each post-pass adds its preload and drain to its *N* clocks,
-as the Passes and cycles section of the specification counts them. For the
+back to back, because the replica preload of each pass is done before the
+pass before it ends (see Replica streams). Each post-pass adds its preload
+and drain to its *N* clocks, as the Passes and cycles section of the
+specification counts them. For the
 full L5 search of the requirement (21 bins, 40 groups of 512 phases, *N* =
 204,600, spc 2, fold 1) the main passes take 840 × 204,600 = 171,864,000
 clocks, or 0.42 s. That figure is the formula, not a measurement.
@@ -1597,15 +1674,25 @@ Checks
 
 ``ppy_search_checker`` holds that acknowledgments, records and code
 requests hold until taken, the queue and the acknowledgment FIFO stay
-within their depths, the replay never waits for a replica value, the shadow
-is full at each swap, the scanner never reads the bank being summed, and
+within their depths, the running replica is primed at every replayed
+sample, the shadow is completely preloaded at each swap and every pass
+starts at a swap, the scanner never reads the bank being summed, and
 post-passes start and end with the lane array idle and are never scanned.
 
 ``make test-search`` runs the unit at 64 lanes against a NumPy reference
 written from the specification (``dv/unit/search/search_ref.py``), which
-checks every record, acknowledgment and handoff lookup, and all 334 checks
-pass. ``make search-targets`` measures the targets at 512 lanes, and its
-last figures are in the Passes and cycles section of the specification.
+checks every record, acknowledgment and handoff lookup, and all 369 checks
+pass. The testbench plays the correlator's heaviest use of the primary code
+table throughout (a prime every 136 clocks and a code at just under half a
+chip a sample), with the code memory's own checker bound. The searches at
+*T* = ``NL`` + 64 and on codes whose last word holds one to three chips
+exercise the preload and the word reads at their tightest. Three of those
+searches run again with ``preload_done`` held low for *N* clocks after it
+rises, so the replay stops before every pass and the lanes, the power unit
+and the scanner see idle clocks between passes, and each record must still
+match. ``make search-targets`` measures the targets at 512 lanes and then
+runs searches at *T* = ``NL`` + 64 with fold 2 and 4 and on a 513-chip code.
+Its last figures are in the Passes and cycles section of the specification.
 
 Host
 ----
