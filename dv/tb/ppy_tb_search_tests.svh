@@ -2189,7 +2189,6 @@ function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
       acq_duplicate_tag = new(env);
       return acq_duplicate_tag;
     end
-    end
     "acq_fold_min_interval": begin
       acq_fold_min_interval = new(env);
       return acq_fold_min_interval;
@@ -2197,6 +2196,7 @@ function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
     "acq_partial_word": begin
       acq_partial_word = new(env);
       return acq_partial_word;
+    end
     default: begin
       sync_test = make_sync_test(name, env);
       return sync_test != null ? sync_test : make_host_test(name, env);
