@@ -3075,7 +3075,8 @@ unchecked until the next TRK or STOP", index, cmd.id, cmd.opcode));
           else if (tcoh == 0 || tcoh_samples > MAX_TCOH_SAMPLES) allowed.push_back(ACK_BAD_TCOH);
           else if (bandwidth_too_high(cmd.args[5], tcoh_samples))
             allowed.push_back(ACK_BAD_BANDWIDTH);
-          else if (rate < 1 || rate > 64'sh7FFF_FFFF) allowed.push_back(ACK_BAD_RATE);
+          else if (rate < 1 || rate > 64'sh7FFF_FFFF || rate > longint'(len << 22))
+            allowed.push_back(ACK_BAD_RATE);
           else begin
             // the start block is the hardware's choice, so a reference time
             // near the limit may pass or fail

@@ -1902,14 +1902,14 @@ class ppy_tb_test_acq_duplicate_tag extends ppy_tb_search_test;
     not_found(idle_channel, 1, 7, 2, "TRK tag 7 peak 2 on descriptor 1");
     not_found(idle_channel, 0, 9, 2, "TRK tag 9 peak 2");
 
-    // Peak 0 of the newer tag 7. TRK rejects a code rate above len x 2^22 (a code period
-    // shorter than a block) with BAD_RATE, which the channel model does not check. The small
-    // build's code is that short at this rate, so this handoff runs on the full build only.
-    if (code_length * SamplesPerChip >= 1024) begin
-      trk_from_acq_args(args, run_channel, 0, 7, 0, 1, 2, 1, 120, 0, 40);
-      status = handoff_status(args);
-      env.command(OP_TRK, args, status, ack, "TRK tag 7 peak 0");
-    end
+    // Peak 0 of the newer tag 7. The small build's code (232 chips, 928 samples) is shorter
+    // than a block, so there the handoff must be rejected with BAD_RATE.
+    trk_from_acq_args(args, run_channel, 0, 7, 0, 1, 2, 1, 120, 0, 40);
+    status = handoff_status(args);
+    if (code_length * SamplesPerChip < 1024 && status != ACK_BAD_RATE)
+      $error("TRK tag 7 peak 0: the model gives %s for a %0d-chip code, BAD_RATE expected",
+             status_name(status), code_length);
+    env.command(OP_TRK, args, status, ack, "TRK tag 7 peak 0");
 
     // Two more results push the older tag 7 out of the table
     search_code(10, 1, 1, 1, "ACQ tag 10", other);
@@ -1961,6 +1961,84 @@ class ppy_tb_test_acq_duplicate_tag extends ppy_tb_search_test;
   endtask
 endclass
 
+// TRK from a result whose code rate sits on the len x 2^22 limit. With a ratio of 2^20 and one
+// bin at 43,008 with a step of 8, every refined Doppler word lies in 43,005 to 43,011, so the
+// result adds exactly 10 to the chip rate word. Descriptor 2 then gives 256 x 2^22 on a
+// 256-chip code and descriptor 3 one more.
+class ppy_tb_test_acq_handoff_rate extends ppy_tb_search_test;
+  localparam int SamplesPerChip = 4;
+  localparam int Slot = 23;
+  localparam int CodeLength = 256;
+  localparam bit [31:0] Ratio = 32'h0010_0000;
+  localparam bit [31:0] Doppler = 32'd43008;
+  localparam bit [31:0] DopplerStep = 32'd8;
+
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 1_500_000;
+  endfunction
+
+  task automatic body();
+    bit code[];
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    int exact_id, above_id;
+    int status;
+    int channel = rng.below(env.num_channels);
+    int other = (channel + 1 + rng.below(env.num_channels - 1)) % env.num_channels;
+    start_search_reader();
+    env.set_ctrl(0, 1);
+
+    for (int d = 2; d < 4; d++) begin
+      env.write_reg(16'(desc_addr(d, 0)), {22'd0, 2'(MOD_BPSK), 2'd0, 6'(SamplesPerChip)});
+      env.write_reg(16'(desc_addr(d, 1)), 32'h4000_0000 - 32'd12 + 32'(d));
+      env.write_reg(16'(desc_addr(d, 2)), 32'd0);
+      env.write_reg(16'(desc_addr(d, 3)), Ratio);
+      env.write_reg(16'(desc_addr(d, 4)), 32'd0);
+    end
+    random_code(code, CodeLength);
+    env.load_code(Slot, code);
+    set_snapshot_threshold(SamplesPerChip / 2);
+
+    search(30, 2, "ACQ on descriptor 2", exact_id);
+    search(31, 3, "ACQ on descriptor 3", above_id);
+
+    // One above the limit, then exactly on it
+    trk_from_acq_args(args, other, 3, 31, 0, 1, 2, 1, 120, 0, 40);
+    status = handoff_status(args);
+    if (status != ACK_BAD_RATE)
+      $error("TRK from tag 31: the model gives %s, the rate is len x 2^22 + 1",
+             status_name(status));
+    env.command(OP_TRK, args, status, ack, "TRK from tag 31, rate len x 2^22 + 1");
+    trk_from_acq_args(args, channel, 2, 30, 0, 1, 2, 1, 120, 0, 40);
+    status = handoff_status(args);
+    if (status != ACK_OK)
+      $error("TRK from tag 30: the model gives %s, the rate is exactly len x 2^22",
+             status_name(status));
+    env.command(OP_TRK, args, status, ack, "TRK from tag 30, rate exactly len x 2^22");
+
+    // The accepted channel runs, the rejected one stays idle
+    if (status == ACK_OK) begin
+      wait_dumps(channel, 3, 400_000);
+      if (!env.dumps.exists(channel) || env.dumps[channel].size() < 3)
+        $error("channel %0d: fewer than 3 dumps after the TRK from tag 30", channel);
+    end
+    args = '{default: 0};
+    args[0] = 32'(other);
+    env.command(OP_STOP, args, ACK_BAD_STATE, ack, "STOP of the channel whose TRK was rejected");
+  endtask
+
+  task automatic search(int tag, int descriptor, string what, output int id);
+    bit [31:0] args[6];
+    acq_args(args, tag, descriptor, Slot, 0, 0, CodeLength, 1, 3, Doppler, DopplerStep, 1);
+    acq(args, ACK_OK, what, id);
+    if (id >= 0) wait_acq_record(id, what);
+  endtask
+endclass
+
 // Returns the search test of that name, or null when there is none
 function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
   ppy_tb_test_acq_bpsk acq_bpsk;
@@ -1975,6 +2053,7 @@ function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
   ppy_tb_test_acq_handoff_spc1 acq_handoff_spc1;
   ppy_tb_test_acq_handoff_sweep acq_handoff_sweep;
   ppy_tb_test_acq_duplicate_tag acq_duplicate_tag;
+  ppy_tb_test_acq_handoff_rate acq_handoff_rate;
   ppy_tb_test sync_test;
   case (name)
     "acq_bpsk": begin
@@ -2036,6 +2115,10 @@ function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
     "acq_duplicate_tag": begin
       acq_duplicate_tag = new(env);
       return acq_duplicate_tag;
+    end
+    "acq_handoff_rate": begin
+      acq_handoff_rate = new(env);
+      return acq_handoff_rate;
     end
     default: begin
       sync_test = make_sync_test(name, env);

@@ -477,6 +477,7 @@ class ppy_tb_test_field_checks extends ppy_tb_test;
     int n = env.num_channels;
     int idle = 1;
     int running = 0;
+    bit [31:0] limit_doppler;
     setup_bands();
     env.set_ctrl(0, 1);
     random_code(code, 10230);
@@ -486,6 +487,13 @@ class ppy_tb_test_field_checks extends ppy_tb_test;
     env.write_reg(16'(desc_addr(7, 0)), 32'd4);
     env.write_reg(16'(desc_addr(7, 1)), 32'h7fff_ffff);
     env.write_reg(16'(desc_addr(7, 3)), 32'h0800_0000);
+
+    // Largest Doppler word that leaves the L5 code rate at 2^30, which is 256 x 2^22. One more
+    // adds 1 to the rate.
+    limit_doppler = 32'(((64'd1 << 32) - 1) / env.model.desc_ratio[DescL5]);
+    if (env.model.desc_chip_rate[DescL5] != 32'h4000_0000)
+      $error("L5 chip rate word 0x%08x, the rate limit cases need 0x4000_0000",
+             env.model.desc_chip_rate[DescL5]);
 
     signal = make_signal(code, MOD_BPSK, L5ChipRate, L5Carrier, 1.5e6, 700.0, 50.0,
                          env.fe.core_time + 5000);
@@ -526,6 +534,11 @@ class ppy_tb_test_field_checks extends ppy_tb_test;
     env.command(OP_TRK, args, ACK_BAD_RATE, ack, "TRK code rate 0");
     trk(args, idle, 7, 0, 10230, 5, 2, 4, 1, 80, 0, 8, now, 5000);
     env.command(OP_TRK, args, ACK_BAD_RATE, ack, "TRK code rate 2^31 or more");
+    trk(args, idle, DescL5, 0, 232, 5, 2, 4, 1, 80, 0, 8, now);
+    env.command(OP_TRK, args, ACK_BAD_RATE, ack, "TRK 232-chip code, a period of 928 samples");
+    trk(args, idle, DescL5, 0, 256, 5, 2, 4, 1, 80, 0, 8, now);
+    args[3] = limit_doppler + 1;
+    env.command(OP_TRK, args, ACK_BAD_RATE, ack, "TRK code rate len x 2^22 + 1");
     trk(args, idle, DescL5, 0, 10230, 5, 2, 4, 1, 80, 0, 8, env.fe.core_time + 100_000);
     env.command(OP_TRK, args, ACK_BAD_REF_TIME, ack, "TRK reference in the future");
 
@@ -552,6 +565,12 @@ class ppy_tb_test_field_checks extends ppy_tb_test;
 
     // Limits themselves are accepted
     now = env.fe.core_time - 1;
+    trk(args, idle, DescL5, 0, 256, 5, 2, 4, 1, 80, 0, 8, now);
+    args[3] = limit_doppler;
+    env.command(OP_TRK, args, ACK_OK, ack, "TRK code rate exactly len x 2^22");
+    args = '{default: 0};
+    args[0] = 32'(idle);
+    env.command(OP_STOP, args, ACK_OK, ack, "STOP after TRK");
     trk(args, idle, DescL5, 254, 4096, 4095, 2, 4, 100, 40, 40, 40, now);
     env.command(OP_TRK, args, ACK_OK, ack, "TRK at the table end and tcoh_samples 4,092,000");
     args = '{default: 0};

@@ -320,7 +320,8 @@ class Scenario:
         self.gap_block = gap_block
         self.gap_offset = int(rng.integers(0, BLOCK))
         if block_aligned:
-            # exact rate and no Doppler put every epoch on a block's first sample
+            # exact rate and no Doppler put every epoch on a block's first sample, and with 256
+            # chips at 4 samples a chip the rate is exactly len x 2^22, the highest TRK accepts
             self.chip_rate = 1 << 30
             self.doppler = 0
             self.sref = BLOCK * self.start_block
@@ -675,8 +676,8 @@ def emit_commands_and_retask(rng, gains, mutation=None):
     """Every rejection in check order, then a re-task and a STOP of one channel."""
     script = Script()
     script.lines.append("X")
-    first = Scenario("task_a", rng, 0, 127, 3, 2, 1, 4, 22, channel=2)
-    second = Scenario("task_b", rng, 1, 255, 4, 1, 1, 2, 20, channel=2, bws=(24, 8, 8))
+    first = Scenario("task_a", rng, 0, 127, 9, 2, 1, 4, 22, channel=2)
+    second = Scenario("task_b", rng, 1, 255, 5, 1, 1, 2, 20, channel=2, bws=(24, 8, 8))
     first.blocks = 12
     second.slot = (first.slot + 1) % 200
     second.codes = first.codes
@@ -686,13 +687,17 @@ def emit_commands_and_retask(rng, gains, mutation=None):
     script.reg(0x10, 0x2)
     descriptor(script, 0, first)
     descriptor(script, 1, second)
+    # rate = chip rate word + (Doppler >>> 1) on descriptors 2 and 3
     script.reg(0x140, 4)
     script.reg(0x144, 1 << 30)
     script.reg(0x14C, 1 << 31)
+    script.reg(0x160, 2)
+    script.reg(0x164, (1 << 31) - 1)
+    script.reg(0x16C, 1 << 31)
     code_words(script, first.slot, first.code)
     code_words(script, second.slot, second.code)
 
-    base = [1, 100 | (1 << 16) | (2 << 24), 0, 0, 0, 1]
+    base = [1, 1000 | (1 << 16) | (2 << 24), 0, 0, 0, 1]
     def variant(word, value):
         args = list(base)
         args[word] = value
@@ -702,14 +707,19 @@ def emit_commands_and_retask(rng, gains, mutation=None):
         (OP_TRK, variant(0, 1 | (7 << 8)), 1, ACK_BAD_DESCRIPTOR),
         (OP_TRK, variant(0, 1 | (1 << 11)), 1, ACK_TAG_NOT_FOUND),
         (OP_TRK, variant(1, (1 << 16) | (2 << 24)), 1, ACK_BAD_CODE),
-        (OP_TRK, variant(2, 100 << 18), 1, ACK_BAD_CODE),
+        (OP_TRK, variant(2, 1000 << 18), 1, ACK_BAD_CODE),
         (OP_TRK, [1 | (255 << 16), 2100 | (1 << 16) | (2 << 24), 0, 0, 0, 1], 1, ACK_BAD_CODE),
-        (OP_TRK, variant(1, 100 | (3 << 16) | (2 << 24)), 1, ACK_BAD_SPACING),
+        (OP_TRK, variant(1, 1000 | (3 << 16) | (2 << 24)), 1, ACK_BAD_SPACING),
         (OP_TRK, variant(5, 0), 1, ACK_BAD_TCOH),
         (OP_TRK, [1, 16383 | (1 << 16) | (2 << 24), 0, 0, 0, 255], 1, ACK_BAD_TCOH),
         (OP_TRK, [1, 1023 | (1 << 16) | (2 << 24), 0, 0, 0, 220 | (255 << 16)], 1,
          ACK_BAD_BANDWIDTH),
-        (OP_TRK, [1 | (2 << 8), 100, 0, 1 << 31, 0, 1], 1, ACK_BAD_RATE),
+        (OP_TRK, [1 | (2 << 8), 1000, 0, 1 << 31, 0, 1], 1, ACK_BAD_RATE),
+        (OP_TRK, [1 | (2 << 8), 232, 0, 0, 0, 1], 1, ACK_BAD_RATE),
+        (OP_TRK, [1 | (2 << 8), 256, 0, 2, 0, 1], 1, ACK_BAD_RATE),
+        (OP_TRK, [1 | (2 << 8), 256, 0, 1, 1_000_000, 1], 1, ACK_BAD_REF_TIME),
+        (OP_TRK, [1 | (3 << 8), 1000, 0, 2, 0, 1], 1, ACK_BAD_RATE),
+        (OP_TRK, [1 | (3 << 8), 1000, 0, 1, 1_000_000, 1], 1, ACK_BAD_REF_TIME),
         (OP_TRK, variant(4, 1_000_000), 1, ACK_BAD_REF_TIME),
         (OP_RECFG, base, 1, ACK_BAD_STATE),
         (OP_STOP, base, 1, ACK_BAD_STATE),
@@ -787,12 +797,12 @@ def main():
     rng = np.random.default_rng(2024)
 
     scenarios = [
-        Scenario("bpsk_short_code", rng, 0, 127, 3, 3, 2, 5, 24,
+        Scenario("bpsk_short_code", rng, 0, 127, 9, 3, 2, 5, 24,
                  recfg=(12, 1, 7, 2, (40, 0, 8)), latch_after=8),
         Scenario("boc11_1023", rng, 1, 1023, 4, 1, 1, 3, 28, latch_after=10),
-        Scenario("tmboc_341", rng, 2, 341, 3, 2, 0, 31, 20, recfg=(9, 0, 4, 1, (120, 80, 40)),
+        Scenario("tmboc_341", rng, 2, 341, 4, 2, 0, 31, 20, recfg=(9, 0, 4, 1, (120, 80, 40)),
                  latch_after=14),
-        Scenario("bpsk_loop_words", rng, 0, 255, 2, 2, 3, 6, 30, bws=(200, 100, 30),
+        Scenario("bpsk_loop_words", rng, 0, 255, 5, 2, 3, 6, 30, bws=(200, 100, 30),
                  update_records=False, gap_block=11),
         Scenario("epoch_on_block_start", rng, 1, 256, 4, 3, 1, 2, 26,
                  recfg=(9, 1, 3, 2, (64, 0, 16)), latch_after=12, gap_block=7, block_aligned=True),
