@@ -15,7 +15,8 @@ COV_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --cover
   --coverage-user --x-initial unique --x-assign unique -j $(TB_JOBS)
 
 COV_SEARCH_SOURCES := -F $(RTL)/common/common.f -F $(RTL)/code_mem/code_mem.f \
-  -F $(RTL)/search/search.f -F $(RTL)/search/search_checkers.f dv/unit/search/tb_search.sv
+  -F $(RTL)/search/search.f -F $(RTL)/search/search_checkers.f \
+  -F $(RTL)/code_mem/code_mem_checkers.f dv/unit/search/tb_search.sv
 COV_SYNC_SOURCES := -F $(RTL)/common/common.f -F $(RTL)/sec_sync/sec_sync.f \
   -F $(RTL)/sec_sync/sec_sync_checkers.f dv/unit/sec_sync/tb_sec_sync.sv
 COV_RTL_DEPS := $(wildcard $(RTL)/*/*.sv $(RTL)/*/*.f)
