@@ -381,7 +381,7 @@ the previous release's RTL and run outside CI.
 - The equivalence proof of mutant M31 uses eqy's sat strategy, which has
   reported a registered change as equivalent in the sync engine's proofs.
   It has no control fault yet.
-- `make tb-lint` (Verilator `-Wall` on the testbench) reports 63 warnings
+- `make tb-lint` (Verilator `-Wall` on the testbench) reports 64 warnings
   in the testbench. It is not part of CI, and the block's own lint is
   clean.
 - Mutant M23 (a reset value in the search replica) cannot be seen at the
@@ -392,6 +392,24 @@ the previous release's RTL and run outside CI.
 - A handoff correction of more than one code period cannot occur, because
   TRK rejects a code rate above len × 2²² with `BAD_RATE`, which limits the
   correction to about 3% of a period.
+- TRK admits a code rate of at most len × 2²², so that a code period lasts
+  at least one block, but the loops limit the code rate word they write
+  only to 1 to 2³¹ - 1. A channel started exactly at the limit (for
+  example 256 chips at 4 samples a chip with a rate word of 2³⁰, as some
+  random seeds use) can be driven by its DLL just above it, and its period
+  then falls below 1,024 samples, so two code epochs can fall in one block,
+  which the correlator does not handle (its checker's
+  `a_one_epoch_per_block` fires). No run has shown it, and real codes last
+  many blocks. Either the written word must be limited to len × 2²² or the
+  correlator must take two epochs in a block.
+- The search replica steps at most two chips a snapshot sample, and the
+  ACQ checks put no limit on the replica rate. A descriptor and Doppler
+  range that give more than two chips a sample (for example spc 1, 63 input
+  samples a chip, ratio 0xFFFF_FFFF and a first Doppler word of
+  0x0800_0000, about 2.97 chips a sample) get a wrong replica without an
+  error. The read budget of the replica streams also assumes below two
+  chips a sample. Real signals stay within a few millionths of a chip of
+  1 / spc.
 - Secondary correlation takes ceil(Ns / 16) × (Ns + 16) clocks, 205,208 for
   1,800 bits, where the plan counted Ns² / 16 (202,500).
 - The ingress FIFO-full path cannot be reached from the ports.
