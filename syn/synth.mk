@@ -1,7 +1,8 @@
 # Synthesis, timing and layout targets on the OpenROAD flow (FLOW_HOME)
 #
 # make synth                    full size ppy_top, report in build/synth/report.txt
-# make synth-unit UNIT=<module> one unit on its own, report in build/synth/<module>/report.txt
+# make synth-unit UNIT=<module> one unit on its own, report in
+#                               build/synth/<module>_<channels>x<lanes>/report.txt
 #                               (SYNTH_SOURCE_LIST=<file list> for a unit not yet in rtl/ppy_src.f)
 # make pnr                      layout of ppy_top at 8 channels and 64 lanes
 # make pnr-unit UNIT=<module>   layout of one unit at 8 channels and 64 lanes
@@ -65,17 +66,20 @@ SYNTH_NETLIST = $(1)/results/asap7/$(2)/base/1_2_yosys.v
 # Unit instances that the area table of ppy_top must list
 SYNTH_UNITS := u_ingress u_code_mem u_correlator u_loops u_chan_mgr u_host u_search u_sec_sync
 
+# Every size has its own work area, because the flow would otherwise take a
+# netlist synthesized at another size as up to date.
 synth:
-	$(call orfs,$(SYNTH_BUILD)/ppy_top,ppy_top,48,512,synth)
-	$(call sta_report,$(SYNTH_BUILD)/ppy_top,ppy_top,WC,$(call SYNTH_NETLIST,$(SYNTH_BUILD)/ppy_top,ppy_top),$(SYNTH_BUILD)/report.txt,ppy_top at 48 channels and 512 lanes by make synth: slow corner (ASAP7 RVT SS 0.63 V 100 C) on the synthesized netlist with ideal clocks and no wires,synth,,$(SYNTH_UNITS))
+	$(call orfs,$(SYNTH_BUILD)/full,ppy_top,48,512,synth)
+	$(call sta_report,$(SYNTH_BUILD)/full,ppy_top,WC,$(call SYNTH_NETLIST,$(SYNTH_BUILD)/full,ppy_top),$(SYNTH_BUILD)/report.txt,ppy_top at 48 channels and 512 lanes by make synth: slow corner (ASAP7 RVT SS 0.63 V 100 C) on the synthesized netlist with ideal clocks and no wires,synth,,$(SYNTH_UNITS))
 
 # A unit can be tried at other sizes, for example UNIT_LANES=64 for the search
 UNIT_CHANNELS ?= 48
 UNIT_LANES ?= 512
+SYNTH_UNIT_BUILD = $(SYNTH_BUILD)/$(UNIT)_$(UNIT_CHANNELS)x$(UNIT_LANES)
 synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module>"; false; }
-	$(call orfs,$(SYNTH_BUILD)/$(UNIT),$(UNIT),$(UNIT_CHANNELS),$(UNIT_LANES),synth)
-	$(call sta_report,$(SYNTH_BUILD)/$(UNIT),$(UNIT),WC,$(call SYNTH_NETLIST,$(SYNTH_BUILD)/$(UNIT),$(UNIT)),$(SYNTH_BUILD)/$(UNIT)/report.txt,$(UNIT) at $(UNIT_CHANNELS) channels and $(UNIT_LANES) lanes by make synth-unit UNIT=$(UNIT): slow corner (ASAP7 RVT SS 0.63 V 100 C) on the synthesized netlist with ideal clocks and no wires,synth)
+	$(call orfs,$(SYNTH_UNIT_BUILD),$(UNIT),$(UNIT_CHANNELS),$(UNIT_LANES),synth)
+	$(call sta_report,$(SYNTH_UNIT_BUILD),$(UNIT),WC,$(call SYNTH_NETLIST,$(SYNTH_UNIT_BUILD),$(UNIT)),$(SYNTH_UNIT_BUILD)/report.txt,$(UNIT) at $(UNIT_CHANNELS) channels and $(UNIT_LANES) lanes by make synth-unit UNIT=$(UNIT): slow corner (ASAP7 RVT SS 0.63 V 100 C) on the synthesized netlist with ideal clocks and no wires,synth)
 
 # Layout at the reduced sizes, then setup and hold on the routed netlist at both corners
 PNR_BUILD := $(SYNTH_BUILD)/pnr
@@ -109,7 +113,7 @@ pnr-unit:
 NETLIST_DIR := $(SYN_DIR)/netlist
 NETLIST_BUILD = $(BUILD)/netlist
 NETLIST_TOP ?= ppy_top
-NETLIST ?= $(call SYNTH_NETLIST,$(SYNTH_BUILD)/ppy_top,ppy_top)
+NETLIST ?= $(call SYNTH_NETLIST,$(SYNTH_BUILD)/ppy_top_8x64,ppy_top)
 NETLIST_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NETLIST_CELLS = $(sort $(wildcard $(NETLIST_CELL_DIR)/*RVT*.v)) $(NETLIST_CELL_DIR)/empty.v
 NETLIST_SOURCES = $(NETLIST) $(NETLIST_DIR)/ppy_macro_models.v $(NETLIST_CELLS)

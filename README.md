@@ -110,7 +110,7 @@ platform.
 | PLL and DLL noise bandwidth with the one-block update lag, 31.875 Hz on 2,046 samples and at 1 ms | within 3% of Bn | PLL 0.993 to 1.002, DLL 1.004 to 1.027 of Bn without noise, DLL 1.000 and 1.002 with a 0.01 chip dither | `make test-loops-update-lag` |
 | carrier word after a bandwidth RECFG cut 1 ms into a 20 ms and a 100 ms interval, 51 Hz/s | within the run without the RECFG (0.0081 Hz and 0.0210 Hz) | 0.0024 Hz and 0.0047 Hz | `make test-loops-truncated-swap` |
 | handoff code phase, BPSK, sub-lane offsets | within a quarter chip | 0.136 chip at spc 1, 0.073 chip at spc 2, 0.129 chip across the code wrap (largest) | `make tb-acq_handoff_sweep1`, `make tb-acq_handoff_sweep2`, `make tb-acq_handoff_wrap` |
-| line and branch coverage of the RTL | 90% | 98.3% of lines, 98.1% of branches; 295 of 504 cover-point bins hit, 123 excluded as unable to occur with a reason each | `make coverage` |
+| line and branch coverage of the RTL | 90% | 98.3% of lines, 98.0% of branches; 299 of 504 cover-point bins hit, 123 excluded as unable to occur with a reason each | `make coverage` |
 | search cost a lane, 64 to 128 lanes | at most 600 cells | 554.4 cells ((187,425 - 151,944) / 64) | `make synth-unit UNIT=ppy_search UNIT_LANES=64` and `UNIT_LANES=128` |
 
 The FLL-assisted carrier loop has no target of its own. A 10 Hz PLL with a
@@ -126,27 +126,25 @@ run was not repeated (it takes about 44 CPU-minutes).
 Synthesis with the stock OpenROAD flow, slow corner, synthesized netlist
 with ideal clocks and no wires, at 409.2 MHz (2,444 ps). The top level at
 the layout size, `make synth-unit UNIT=ppy_top UNIT_CHANNELS=8 UNIT_LANES=64`,
-took 44 minutes at 1.1 GB on a loaded machine:
+took 16 minutes of synthesis at 1.1 GB on a loaded machine:
 
 | instance | cells | area (um²) | macros | budget (cells) |
 | --- | --- | --- | --- | --- |
-| u_search | 122,747 | 72,771.7 | 33 | 600 a lane and 60,000 outside the lanes, so 98,400 |
-| u_loops | 38,780 | 6,773.4 | 20 | 40,000 |
-| u_correlator | 35,358 | 6,024.9 | 14 | 40,000 |
-| u_chan_mgr | 27,217 | 4,631.9 | 7 | 30,000 |
+| u_search | 124,077 | 72,923.5 | 33 | 600 a lane and 60,000 outside the lanes, so 98,400 |
+| u_loops | 38,899 | 6,789.9 | 20 | 40,000 |
+| u_correlator | 36,178 | 6,113.0 | 14 | 40,000 |
+| u_chan_mgr | 27,168 | 4,628.9 | 7 | 30,000 |
 | u_host | 23,124 | 5,510.2 | 13 | 25,000 |
-| u_sec_sync | 23,079 | 7,038.7 | 12 | |
+| u_sec_sync | 21,695 | 6,894.7 | 12 | |
 | u_code_mem | 18,597 | 28,107.5 | 38 | |
-| u_ingress | 5,237 | 1,251.4 | 2 | |
-| ppy_top | 294,139 | 132,109.7 | 139 | |
+| u_ingress | 5,129 | 1,239.9 | 2 | |
+| ppy_top | 294,867 | 132,207.6 | 139 | |
 
-The worst setup slack is +481.2 ps with no failing endpoint, on a path
-inside the loops. The run was made on the correlator rework before two
-small later changes, the TMBOC spacing factor in the loops (38,965 cells
-for the unit alone) and the TMBOC spacing check in the channel manager (one
-flop a channel). The previous release gave 299,858 cells and +542.5 ps in
-the same run. At 554.4 cells a lane the search spends 35,482 cells in its
-lanes and 87,265 outside them.
+The worst setup slack is +494.8 ps with no failing endpoint, on a path
+from the correlator's slot schedule into the channel manager's settings
+store. The run was made on this release's RTL. The previous release gave
+294,139 cells and +481.2 ps in the same run. At 554.4 cells a lane the
+search spends 35,482 cells in its lanes and 88,595 outside them.
 
 The full size (48 channels, 512 lanes), `make synth`, took 52 minutes at
 2.4 GB on the released RTL:
@@ -183,7 +181,7 @@ The correlator row is of this release, whose wipe, carrier table index and
 tap sums are clock-gated between slot groups. The same run of the previous
 release gave 35,289 cells and +913.9 ps, so the gates cost 345 cells (1%)
 with the flop count unchanged; we have not found where the combinational
-cells come from. The top-level figures above predate the gates. The two
+cells come from. The two
 search runs are of the lane array as released with the power banks
 in macros, but before the rest of the search was cut down, so the top-level
 figure above is the one for the released search. The 48-channel loops run
@@ -346,11 +344,12 @@ the previous release's RTL and run outside CI.
 - The channel manager's unit test expects BUSY for a RECFG committed in the
   same clock as a sync result, where the specification gives OK. No suite
   seed reaches that case.
-- 86 of the 381 cover-point bins that can occur are not hit: mid- and
-  long-code SYNC with K above 2 or 1 (jobs too long for the suite), swaps
-  whose epoch falls on a block start, some error statuses (such as
-  `BAD_BANDWIDTH`, `BAD_REF_TIME` and the capture error) and resets during
-  some activities.
+- 82 of the 381 cover-point bins that can occur are not hit: mid- and
+  long-code SYNC with K above 2 or 1 (jobs too long for the suite), SYNC
+  with an illegal K, a SYNC pushed while the channel syncs, swaps whose
+  epoch falls on a block start, and resets during most activities (a core
+  reset is seen only during a record burst and a front-end reset only
+  during capture, search and sync).
 - `make tb-long-sync_l1c_full` (L1C pilot, 1,800-bit secondary code,
   K = 1) has not been run to completion, because the job is 18 s of signal,
   about 50 to 80 hours of simulation. `make tb-long-sync_l5q_real` (168 ms
