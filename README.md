@@ -177,14 +177,16 @@ Units on their own:
 | ppy_search | 64 lanes | +492.5 ps | 151,944 | `make synth-unit UNIT=ppy_search UNIT_LANES=64` |
 | ppy_search | 128 lanes | +393.9 ps | 187,425 | `make synth-unit UNIT=ppy_search UNIT_LANES=128` |
 
-The correlator row is of this release, whose wipe, carrier table index and
-tap sums are clock-gated between slot groups. The same run of the previous
-release gave 35,289 cells and +913.9 ps, so the gates cost 345 cells (1%)
+The correlator row is of the first release whose wipe, carrier table index
+and tap sums are clock-gated between slot groups. The same run without the
+gates gave 35,289 cells and +913.9 ps, so the gates cost 345 cells (1%)
 with the flop count unchanged; we have not found where the combinational
-cells come from. The two
-search runs are of the lane array as released with the power banks
-in macros, but before the rest of the search was cut down, so the top-level
-figure above is the one for the released search. The 48-channel loops run
+cells come from. The two search rows are of the lane array with the power
+banks in macros, but before the rest of the search was cut down, so they
+serve for the cost of a lane only. On this release's RTL the 64-lane run
+gives 125,183 cells and +482.8 ps, against 122,947 cells and +490.7 ps for
+the previous release's search, so the held first code word and the
+preload handshake of the replica cost about 2,200 cells. The 48-channel loops run
 and the two channel manager runs predate the TMBOC changes, which add one
 constant to the loops and one flop a channel to the manager.
 
@@ -232,7 +234,7 @@ the previous release's RTL and run outside CI.
 
 ## Known issues
 
-- The search outside its lanes is about 87,000 cells at 8 channels and 64
+- The search outside its lanes is about 88,600 cells at 8 channels and 64
   lanes against 60,000, after a second attempt that moved its queues, result
   values, power banks and snapshot halves into RAM macros and shared its
   adders. Every other budget of that size is met. The channel manager at 48
