@@ -259,26 +259,14 @@ the previous release's RTL and run outside CI.
   the ports' minimum delays the clock latency of the neighbouring unit would
   change a constraint and has not been done. The correlator, loops and
   search have not been laid out.
-- CI does not fit 60 minutes on two cores. On six cores (`taskset -c 2-7
-  bash .ci/run` on a clean clone with an empty compiler cache, with a
-  two-core run beside it) the whole run passed in 50 minutes and 212
-  CPU-minutes: lint 71 s, elab 59 s (side by side), formal 79 s, test with
-  its coverage builds 2,332 s, coverage 5 s, mutants 511 s. The run
-  `taskset -c 0,1 bash .ci/run` of the same code without the last model
-  fix, beside it, took lint 85 s, elab 80 s, formal 164 s, test 5,084 s
-  and coverage 5 s, so it had spent 89 minutes when its mutant step began,
-  and that step had not finished when this release was made. With the
-  mutant step at about 43 CPU-minutes, two cores need about 110 minutes.
-  This release took the suite's runs from 212 to 134 CPU-minutes
-  (107 of them top-level tests): tests shortened where their length
-  repeated what another run covers, coverage counters on the RTL only,
-  the testbench's per-clock work moved into always blocks of the top, the
-  search and sync unit tests run once on their coverage builds, and clock
-  gates on the correlator's datapath (about a quarter off a tracking
-  test). The mutant step still takes about 43 CPU-minutes, of which the
-  six equivalence proofs take about 26 (M16 alone about 9). The Verilator
-  builds from a cold cache take about 25 CPU-minutes, and about 80% of a
-  top-level test's time is now the RTL's own evaluation.
+- CI does not fit 60 minutes on two cores. On eight cores, on a clean
+  clone with an empty compiler cache and an empty HOME and with two
+  synthesis runs beside it, `.ci/run` passed in 32 minutes and 166
+  CPU-minutes: lint 72 s and elab 55 s (side by side), formal 41 s, test
+  with its coverage builds 1,462 s, coverage 4 s, mutants 310 s. Two cores
+  would need well over 80 minutes at that CPU time, and an earlier run of
+  `taskset -c 0,1 bash .ci/run` had spent 89 minutes when its mutant step
+  began. Of a top-level test's time about 80% is the RTL's own evaluation.
 - PLL variance at 25 dB-Hz with a 2 Hz DLL is 1.190 (95% interval 1.157 to
   1.224) and 1.160 (1.139 to 1.182) times the formula against a 15% limit,
   at Doppler rates of 0 and -1 Hz/s (`make pll-variance-point0` and
