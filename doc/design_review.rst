@@ -13,7 +13,9 @@ are what that review found. The lane array and the block schedule gave no
 fault. The fixes of R4, and the area rework of the correlator, host, channel
 manager, loops and search, were reviewed once more, and the rows marked R5
 are what that review found. It showed no fault in the RTL's logic or
-arithmetic.
+arithmetic. The replica streams were then changed to hold the first code
+word and to open a pass only on a complete preload, and a review of that
+plan gave the rows marked R6.
 
 .. list-table::
    :header-rows: 1
@@ -357,3 +359,42 @@ arithmetic.
        specification's limit, its six runs pass on the tiles. The run takes
        about 18 CPU-minutes, so only ``make test-ram-wrappers`` is in
        ``make test``.
+   * - R6-2
+     - The ACQ checks put no bound on the replica rate. A descriptor of 40
+       samples a chip with ratio 0x4000_0000 and a first Doppler word of
+       0x4000_0000 at spc 1 gives 3.5 chips a sample, so a step can land in
+       a word that the primed rule did not ask for, and a large negative
+       Doppler moves the stream backwards to the wrong word.
+     - high for admitted settings that no real signal reaches
+     - None yet. A check of the first and last bin's rate against two chips
+       a sample would close it. Listed in the known issues.
+     - None.
+   * - R6-3
+     - The plan said a sub-stream asks for its next word in the clock after
+       it moves into a new word. A copy for the next group of a bin taken
+       while the running unit's read of that word is still pending would
+       then never get it, and the preload would never be done.
+     - low (text)
+     - The design asks for every missing word in every clock from a unit's
+       load until the swap that ends its running pass, so a copy asks
+       again. The microarchitecture now states that rule.
+     - ``make test-search`` and ``tb-acq_fold_min_interval_full`` run
+       searches with two groups a bin at the shortest interval. No test
+       delays ``preload_done`` by only a few clocks.
+   * - R6-4
+     - The cycle target holds at the measured setting (1,023 chips, spc 2,
+       21 bins, +2.33%) only. The refinement pass and the drains are a fixed
+       cost of about 4,000 clocks there, which at spc 1 with 21 bins is
+       about +6.5% and with 9 bins about +15%.
+     - medium
+     - None. Listed in the known issues.
+     - ``make search-targets`` measures the setting above only.
+   * - R6-5
+     - The specification gives the cycle count and post-pass timing only
+       approximately, not the fields of a truncated record or an invalid
+       peak, says that ABORT acts in its own clock where the design acts
+       two clocks after the search takes it, and leaves a sample gap outside
+       the passes undefined, so a model cannot predict these bit for bit.
+     - low
+     - None yet. Listed in the known issues.
+     - The testbench's model checks the cycle count within a window.

@@ -1493,9 +1493,13 @@ word takes the next word. For example, with len = 513 the stream goes from
 word 7 into word 8, which holds chip 512 only, and on into word 0. The read
 of word 8 was asked for when the stream entered word 7, and word 0 is held.
 
-A sub-stream asks for the word after its current one in the clock after it
-moves into a new word, except in the last word of the code. It needs that
-word once it is within two chips of the end of its word, because one step
+From its load until the swap that ends its running pass, a sub-stream asks
+for its current word and for the word after it (except in the last word of
+the code) in every clock in which it lacks that word and no read of it is
+pending. So it asks for the next word in the clock after it moves into a
+new word, and a unit loaded as a copy asks again for a word whose read was
+still pending in the running unit, because that word returns to the running
+unit only. A sub-stream needs the next word once it is within two chips of the end of its word, because one step
 moves at most two chips, and anywhere in the last word. A unit whose used
 sub-streams all have their current word and, where needed, the next one is
 primed. The shadow unit steps only while it is primed, and its preload is

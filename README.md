@@ -396,9 +396,25 @@ the previous release's RTL and run outside CI.
   range that give more than two chips a sample (for example spc 1, 63 input
   samples a chip, ratio 0xFFFF_FFFF and a first Doppler word of
   0x0800_0000, about 2.97 chips a sample) get a wrong replica without an
-  error. The read budget of the replica streams also assumes below two
-  chips a sample. Real signals stay within a few millionths of a chip of
-  1 / spc.
+  error. A negative rate (a large negative code Doppler) moves the stream
+  backwards, where the word after the current one is the wrong word. The
+  read budget of the replica streams also assumes below two chips a sample.
+  Real signals stay within a few millionths of a chip of 1 / spc.
+- The search cycle target is met at the measured setting (`make
+  search-targets`: 1,023 chips, spc 2, 21 bins, +2.33%), but the part of
+  a search that the pass formula does not count (the refinement pass of
+  *N* samples and the drains, about 4,000 clocks there) is a fixed cost. By
+  the specification's cycle figures, not measured, a search at spc 1 with
+  21 bins comes to about +6.5% and one with 9 bins to about +15%.
+- The specification gives the search's cycle count and the post-pass
+  timing only approximately, and does not give the fields of a truncated
+  REC_ACQ other than its flag and invalid peaks, nor the fields of an
+  invalid peak. It says that ABORT stops a search in its own clock, where
+  the design acts two clocks after the search takes it, and defines a
+  sample gap's effect on a running search only in its passes. A model
+  written from it cannot predict these bit for bit. The testbench's model
+  checks the cycle count within a window and, in a truncated record, only
+  that no peak is valid.
 - Secondary correlation takes ceil(Ns / 16) × (Ns + 16) clocks, 205,208 for
   1,800 bits, where the plan counted Ns² / 16 (202,500).
 - The ingress FIFO-full path cannot be reached from the ports.
