@@ -1142,10 +1142,19 @@ Main passes
 
 The main passes run bin by bin, and within a bin group *g* = 0 to
 *G*\ :sub:`b` - 1. The first group of every bin starts its stream at chip
-*p*\ :sub:`0` / *s* with fraction 2\ :sup:`31` / *s* and rate
-*R*\ :sub:`b` (the rate of dop\ :sub:`b`). Group *g* + 1 continues the
+(*p*\ :sub:`0` mod *P*\ :sub:`f`) / *s* with fraction 2\ :sup:`31` / *s* and
+rate *R*\ :sub:`b` (the rate of dop\ :sub:`b`). Group *g* + 1 continues the
 stream of group *g*, so its lane *l* has replica index
-*g* × *W*\ :sub:`p` + *l*.
+*g* × *W*\ :sub:`p` + *l* and the lane index
+*u* = (*p*\ :sub:`0` mod *P*\ :sub:`f`) + *g* × *W*\ :sub:`p` + *l*.
+
+Reducing the start changes no cell, because a start moved by len / *L*
+chips only exchanges the fold sub-streams. The unfolding pass counts its
+chains from the lane phase Φ and its resolved phases from *u*, which names
+the same phase as Φ. For example, at len 1,024, *s* = 1 and *L* = 4 (*P*\ :sub:`f` = 256), a
+window from chip 300 starts the stream at chip 44, and a signal at chip 305
+peaks in lane 5 with folded phase 49 and Φ at chip 49.5. The unfolding pass
+then finds it in chain 1 and resolves phase 305.
 
 The start fraction is half a lane. A snapshot sample spans 1 / *s* chip, and
 the replica takes the chip at Φ\ :sub:`j`, so with the stream on a chip edge
@@ -1156,9 +1165,10 @@ is within half a lane (1 / (2\ *s*) chip) of the signal phase at the centre
 of snapshot sample 0, apart from noise. For example, at *s* = 2 and
 *p*\ :sub:`0` = 0, lane 3 starts at chip 1 with fraction 0xC000_0000.
 
-Lane *l* of group *g* holds the folded phase
-(*p*\ :sub:`0` + *g* × *W*\ :sub:`p` + *l*) mod *P*\ :sub:`f` and is a cell
-when *g* × *W*\ :sub:`p` + *l* < *N*\ :sub:`p`.
+Lane *l* of group *g* holds the folded phase *u* mod *P*\ :sub:`f` and is a
+cell when *g* × *W*\ :sub:`p` + *l* < *N*\ :sub:`p`. The lane index *u* is
+the folded phase itself unless a window runs on past *P*\ :sub:`f`, where it
+is the folded phase plus *P*\ :sub:`f`.
 
 In sideband mode the lanes split into halves. Lanes *l* and *l* + ``NL`` / 2
 test the same phase with the same replica (σ = +1), the lower half wiped at
@@ -1204,8 +1214,8 @@ is handled in order:
 
 After the last main pass the peaks are sorted by value, largest first, with
 the lower slot first among equal values. Peak *i* below means the *i*-th peak
-in this order. Each peak keeps its bin, folded phase, value and the phase
-Φ of its lane.
+in this order. Each peak keeps its bin, folded phase, value, lane index *u*
+and the phase Φ of its lane.
 
 Post-passes
 ~~~~~~~~~~~
@@ -1219,7 +1229,7 @@ Unfolding, fold *L* > 1. One pass per valid peak, in peak order, at its bin
 *E* = ``NL`` / *L* lanes. Chain *m* has an unfolded stream (sub-stream 0
 only) whose start phase is Φ + *m* × len / *L* chips - (*E* / 2) × *R*
 (mod len), and lane *e* of the chain holds the resolved phase
-(folded phase + *m* × *P*\ :sub:`f` - *E* / 2 + *e*) mod (len × *s*). The
+(*u* + *m* × *P*\ :sub:`f` - *E* / 2 + *e*) mod (len × *s*). The
 lane of largest *S* over the pass (the lowest lane among equal values) gives
 the resolved phase and its lane phase Φ\ :sub:`r`. With *L* = 1 the resolved
 phase is the folded phase and Φ\ :sub:`r` = Φ.
@@ -1302,7 +1312,7 @@ nothing to the noise sum or the cell count and never enters the peak list.
 
 For example, with ``NL`` = 512 and *L* = 4, an unfolding pass forms four
 chains of 128 lanes, and a winner in lane 300 is lane *e* = 44 of chain
-*m* = 2, so its resolved phase is folded phase + 2 × *P*\ :sub:`f` - 20
+*m* = 2, so its resolved phase is *u* + 2 × *P*\ :sub:`f` - 20
 (mod len × *s*).
 
 Passes and cycles

@@ -82,6 +82,11 @@ class ppy_tb_acq_config;
     return window ? window_start * spc() : 0;
   endfunction
 
+  // Lane index of the first lane, the window start reduced modulo the folded phases
+  function int unsigned start_index();
+    return first_phase() % folded_phases();
+  endfunction
+
   function int unsigned phases();
     return window ? window_len * spc() : folded_phases();
   endfunction
@@ -136,6 +141,7 @@ class ppy_tb_acq_peak;
   int unsigned slot;
   int unsigned bin;
   int unsigned folded;
+  int unsigned lane_index;
   int unsigned resolved;
   int offset;
   int code_refinement;
@@ -349,7 +355,8 @@ class ppy_tb_search_model;
   endfunction
 
   local function void offer(ppy_tb_acq_config cfg, ppy_tb_acq_peak list[4], int unsigned bin,
-                            int unsigned folded, longint unsigned value, longint phase);
+                            int unsigned folded, int unsigned lane_index, longint unsigned value,
+                            longint phase);
     int target = -1;
     foreach (list[i])
     if (list[i].valid && near(cfg, list[i], bin, folded)) begin
@@ -374,6 +381,7 @@ class ppy_tb_search_model;
     list[target].slot = target;
     list[target].bin = bin;
     list[target].folded = folded;
+    list[target].lane_index = lane_index;
     list[target].value = value;
     list[target].phase = phase;
   endfunction
@@ -405,7 +413,7 @@ class ppy_tb_search_model;
       bit [31:0] doppler = cfg.bin_doppler(bin);
       bit [31:0] carrier = 32'(decimation) * doppler;
       longint rate = replica_rate(cfg, doppler);
-      make_stream(cfg, (longint'(cfg.first_phase() / spc) << 32) + (longint'(1) << 31) / longint'(spc),
+      make_stream(cfg, (longint'(cfg.start_index() / spc) << 32) + (longint'(1) << 31) / longint'(spc),
                   rate, int'(phases + samples), fold,
                   cfg.sideband, values, stream_phases);
       cell_value = new[phases];
@@ -425,7 +433,7 @@ class ppy_tb_search_model;
 
       if ($test$plusargs("search_cells")) begin
         string line = $sformatf(
-            "search model: bin %0d cells from phase %0d:", bin, cfg.first_phase()
+            "search model: bin %0d cells from phase %0d:", bin, cfg.start_index()
         );
         for (int j = 0; j < int'(phases); j++) line = {line, $sformatf(" %0d", cell_value[j])};
         $display("%s", line);
@@ -439,8 +447,8 @@ class ppy_tb_search_model;
         noise += cell_value[j];
         cells++;
         if ((first || cell_value[j] > cell_value[j-1]) && (last || cell_value[j] >= cell_value[j+1]))
-          offer(cfg, list, bin, (cfg.first_phase() + j) % folded_phases, cell_value[j],
-                stream_phases[j]);
+          offer(cfg, list, bin, (cfg.start_index() + j) % folded_phases, cfg.start_index() + j,
+                cell_value[j], stream_phases[j]);
       end
     end
     result.noise = noise > 64'hFF_FFFF_FFFF ? 64'hFF_FFFF_FFFF : noise;
@@ -481,7 +489,7 @@ class ppy_tb_search_model;
           for (int e = 0; e < chain_lanes; e++) begin
             longint unsigned s = lane_sum(cfg, values, e);
             if (!found || s > best) begin
-              longint resolved = longint'(peak.folded) + longint'(m) * folded_phases -
+              longint resolved = longint'(peak.lane_index) + longint'(m) * folded_phases -
                   chain_lanes / 2 + e;
               longint span = longint'(cfg.len) * spc;
               found = 1;

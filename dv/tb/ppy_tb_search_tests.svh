@@ -2189,6 +2189,102 @@ class ppy_tb_test_acq_partial_word extends ppy_tb_acq_noise_search;
   endtask
 endclass
 
+// Folded searches whose code-phase window starts at or above len / fold, beside one that starts
+// below it. One snapshot at spc 1 and one at spc 2 on a 1,024-chip code, coherent over ten
+// periods (1 ms) so that the bins tell the Doppler apart, and a signal per search at a known
+// phase inside its window. Each REC_ACQ is checked against the model, its resolved phase and
+// handoff against the signal, and the handoff once more through TRK and LATCH. The first search
+// at spc 1 is fold 4 from chip 300 over 10 chips with the signal at chip 305.
+//
+// With crossing every window runs on past a multiple of len / fold, with the signal 2 chips beyond
+// it, so the signal's lane index is its folded phase plus the folded phase count.
+class ppy_tb_test_acq_fold_window extends ppy_tb_acq_noise_search;
+  localparam int Length = 1024;
+  localparam int Periods = 10;
+  localparam real CodeCn0 = 58.0;
+
+  bit crossing;
+  int next_channel;
+
+  function new(ppy_tb_env test_env, bit cross_folded = 0);
+    super.new(test_env);
+    crossing = cross_folded;
+    next_channel = 0;
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 4_000_000;
+  endfunction
+
+  task automatic body();
+    setup_noise_search();
+    if (crossing) snapshot(0, '{2, 1, 2}, '{0, 0, 0}, '{16, 16, 16});
+    else snapshot(0, '{2, 1, 2}, '{300, 700, 100}, '{10, 16, 16});
+    snapshot(1, '{2, 1, 1}, '{0, 0, 0}, '{16, 16, 16});
+  endtask
+
+  // A window start of 0 is drawn: fold 4 at or above len / 4, fold 2 at or above len / 2, and
+  // the last search of a snapshot below len / fold as the control
+  task automatic snapshot(int spc_code, int fold_codes[3], int starts[3], int lengths[3]);
+    bit codes[3][];
+    int slots[3];
+    int chips[3];
+    ppy_tb_signal signals[3];
+    bit [511:0] acks[3];
+    int channels[3];
+    int spc = 1 << spc_code;
+    real step_hz = real'(DopplerStep) / TwoTo32 * SampleRateHz;
+    real first_hz = real'(FirstDoppler) / TwoTo32 * SampleRateHz;
+    longint unsigned start;
+    set_snapshot_threshold(4 / spc);
+    for (int q = 0; q < 3; q++) begin
+      int folded_chips = Length >> fold_codes[q];
+      random_code(codes[q], Length);
+      slots[q] = next_slot++;
+      env.load_code(slots[q], codes[q]);
+      if (crossing)
+        starts[q] = folded_chips * (q == 2 ? 1 : 2 + rng.below((1 << fold_codes[q]) - 1)) -
+            lengths[q] / 2 + 2;
+      else if (starts[q] == 0)
+        starts[q] = q == 2 ? 8 + rng.below(folded_chips - 8 - lengths[q]) :
+            folded_chips + rng.below(Length - folded_chips - lengths[q]);
+      chips[q] = (starts[q] + lengths[q] / 2) % Length;
+    end
+
+    // Every code sits a random fraction of a chip past chip c at S0
+    align_to_block(start);
+    for (int q = 0; q < 3; q++) begin
+      signals[q] = make_signal(codes[q], MOD_BPSK, L5ChipRate, 1540.0 * L5ChipRate, 0.7e6,
+                               first_hz + step_hz * (0.5 * rng.uniform() - 0.25), CodeCn0, start);
+      signals[q].chips_at_zero += real'(chips[q]) + rng.uniform();
+      env.fe.signals.push_back(signals[q]);
+    end
+
+    for (int q = 0; q < 3; q++) begin
+      ppy_tb_acq_launch launch;
+      bit [31:0] args[6];
+      int tag = next_tag;
+      string what = $sformatf("spc %0d fold %0d window %0d+%0d, signal at chip %0d", spc,
+                              1 << fold_codes[q], starts[q], lengths[q], chips[q]);
+      search_once(slots[q], Length, spc_code, fold_codes[q], Periods, 2, q != 0, 1, starts[q],
+                  lengths[q]);
+      if (!by_tag.exists(tag) || !by_tag[tag].have_record) continue;
+      launch = by_tag[tag];
+      if (q == 0 && record_time(launch.record) != start)
+        $error("%s: capture started at %0d, the codes were placed for %0d", what,
+               record_time(launch.record), start);
+      check_acq_truth(launch, signals[q], what, 1);
+      channels[q] = next_channel++ % env.num_channels;
+      trk_from_acq_args(args, channels[q], DescAided, tag, 0, 2, 4, 1, 120, 0, 8);
+      env.command(OP_TRK, args, ACK_OK, acks[q], {"TRK from ", what});
+    end
+    for (int q = 0; q < 3; q++)
+    if (acks[q] != '0)
+      check_latched_phase(channels[q], signals[q], acks[q], $sformatf(
+                          "spc %0d fold %0d window from %0d", spc, 1 << fold_codes[q], starts[q]));
+  endtask
+endclass
+
 // Returns the search test of that name, or null when there is none
 function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
   ppy_tb_test_acq_bpsk acq_bpsk;
@@ -2206,6 +2302,7 @@ function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
   ppy_tb_test_acq_handoff_rate acq_handoff_rate;
   ppy_tb_test_acq_fold_min_interval acq_fold_min_interval;
   ppy_tb_test_acq_partial_word acq_partial_word;
+  ppy_tb_test_acq_fold_window acq_fold_window;
   ppy_tb_test sync_test;
   case (name)
     "acq_bpsk": begin
@@ -2279,6 +2376,14 @@ function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
     "acq_partial_word": begin
       acq_partial_word = new(env);
       return acq_partial_word;
+    end
+    "acq_fold_window": begin
+      acq_fold_window = new(env);
+      return acq_fold_window;
+    end
+    "acq_fold_window_cross": begin
+      acq_fold_window = new(env, 1);
+      return acq_fold_window;
     end
     default: begin
       sync_test = make_sync_test(name, env);
