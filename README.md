@@ -146,23 +146,24 @@ store. The run was made on this release's RTL. The previous release gave
 294,139 cells and +481.2 ps in the same run. At 554.4 cells a lane the
 search spends 35,482 cells in its lanes and 88,595 outside them.
 
-The full size (48 channels, 512 lanes), `make synth`, took 52 minutes at
-2.4 GB on the released RTL:
+The full size (48 channels, 512 lanes), `make synth`, took 27 minutes of
+synthesis at 2.0 GB on a loaded machine:
 
 | instance | cells | area (um²) | macros |
 | --- | --- | --- | --- |
-| u_search | 365,145 | 113,041.7 | 39 |
-| u_chan_mgr | 92,629 | 14,057.2 | 7 |
+| u_search | 367,787 | 113,139.8 | 39 |
+| u_chan_mgr | 92,816 | 14,089.9 | 7 |
 | u_sec_sync | 60,301 | 21,309.8 | 4 |
 | u_loops | 39,128 | 8,629.3 | 15 |
-| u_correlator | 35,647 | 7,194.6 | 10 |
+| u_correlator | 35,478 | 7,187.5 | 10 |
 | u_host | 22,815 | 5,494.7 | 13 |
 | u_code_mem | 18,561 | 28,105.0 | 38 |
 | u_ingress | 5,396 | 1,269.2 | 2 |
-| ppy_top | 639,622 | 199,101.5 | 128 |
+| ppy_top | 642,282 | 199,225.3 | 128 |
 
-The worst setup slack is +514.7 ps with no failing endpoint. The previous
-release gave 643,789 cells and +520.1 ps.
+The worst setup slack is +514.7 ps with no failing endpoint, and the
+crossing bounds hold with the slacks of the ingress table below. The
+previous release gave 639,622 cells and +514.7 ps.
 
 Units on their own:
 
@@ -238,7 +239,7 @@ the previous release's RTL and run outside CI.
   lanes against 60,000, after a second attempt that moved its queues, result
   values, power banks and snapshot halves into RAM macros and shared its
   adders. Every other budget of that size is met. The channel manager at 48
-  channels is 92,525 cells in the full-size run, because its per-channel
+  channels is 92,816 cells in the full-size run, because its per-channel
   control state is in flops.
 - `make pnr` at 8 channels and 64 lanes stopped twice in floorplanning. With
   the 2 um macro halos of the config, the power grid could not repair a
