@@ -1298,7 +1298,7 @@ A search steps through these states:
    * - ``S_CAPTURE_REQUEST``, ``S_CAPTURE``
      - capture through the snapshot writer, acknowledged when it ends
    * - ``S_FIRST_PHASE``
-     - counters cleared, window start reduced modulo the folded phases
+     - counters cleared, window start reduced modulo the folded phases (one subtraction a clock), which sets the main-pass start chip
    * - ``S_SIDEBAND``, ``S_SETUP_CARRIER``, ``S_SETUP_DOPPLER``, ``S_SETUP_RATE``
      - one product each on the serial multiplier (sideband word × D, Doppler × D, Doppler × ratio, code Doppler × D)
    * - ``S_PRELOAD``
@@ -1394,6 +1394,14 @@ mode), finds local maxima and updates the list of four peaks in two clocks.
 Candidates leave the scanner at least two clocks apart, so a candidate
 never meets a list that the one before it is still changing. The scanner
 also adds every cell into the noise sum and the cell count.
+
+The scanner counts the folded phase of each cell from the reduced window
+start and wraps it to 0 at the folded phase count. A window can run on past
+that count, so every cell after the wrap and every peak taken from it
+carries a wrapped bit. The lane index of a peak is then its folded phase
+plus the folded phase count. For example, a fold 4 window from chip 250 at
+len 1,024 and spc 1 gives a peak at chip 258 the folded phase 2, the wrapped
+bit and the lane index 258.
 
 The unload of one interval takes ``NUM_LANES`` clocks and must end before
 the next interval ends, which is why the ACQ check asks for a coherent
@@ -1602,6 +1610,9 @@ start phases are reduced modulo len by a compare and one add or subtract a
 clock. The unit writes the segment carriers in ``ppy_search`` directly,
 all 16 at once for an unfolding pass and one a clock with one adder for a
 refinement pass, and the registers hold their value through the pass.
+The resolved phase of an unfolding winner is formed in the same reduction,
+which adds the folded phase count once per chain and once more for a peak
+with the wrapped bit.
 
 The winners are picked from the finished sums as the power unit writes the
 last interval of the pass, in lane order, without a scan of the bank. An

@@ -141,6 +141,7 @@ module ppy_search
   logic peaks_clear;
   logic peaks_sort;
   logic [PHASE_SAMPLES_W-1:0] first_phase;
+  logic [CHIP_W-1:0] first_chip;
   peak_t [NUM_PEAKS-1:0] peaks;
   logic [NOISE_W-1:0] noise_sum;
   logic [CELL_COUNT_W-1:0] cell_count;
@@ -342,6 +343,9 @@ module ppy_search
       .product(mul_product)
   );
 
+  // Main-pass start chip, the window start reduced modulo the folded phases
+  assign first_chip = CHIP_W'(first_phase >> job.fields.spc_log);
+
   assign search_ingress_capture_cfg = '{
           threshold: host_search_threshold,
           if_word: job.fields.desc.if_word,
@@ -386,7 +390,7 @@ module ppy_search
       .post_refine                (post_refine),
       .preload_fresh              (preload_fresh),
       .preload_copy               (preload_copy),
-      .preload_chip               (job.fields.window ? job.fields.window_start : '0),
+      .preload_chip               (first_chip),
       .preload_rate               (preload_rate),
       .preload_count              (post_active ? post_preload_count : preload_count),
       .post_chip                  (post_chip),
@@ -496,7 +500,7 @@ module ppy_search
       .spc          (3'(1 << job.fields.spc_log)),
       .folded_phases(job.folded_phases),
       .first_phase  (first_phase),
-      .first_chip   (job.fields.window ? job.fields.window_start : '0),
+      .first_chip   (first_chip),
       .first_frac   (main_start_frac(job.fields.spc_log)),
       .code_len     (job.fields.code_len),
       .scan_start   (bank_done && !post_active),

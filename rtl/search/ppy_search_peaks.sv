@@ -58,6 +58,7 @@ module ppy_search_peaks
     logic                       valid;
     logic [NONCOHERENT_W-1:0]   value;
     logic [PHASE_SAMPLES_W-1:0] phase;
+    logic                       wrapped;
     logic [CHIP_W-1:0]          chip;
     logic [CODE_FRAC_W-1:0]     frac;
   } candidate_t;
@@ -71,6 +72,7 @@ module ppy_search_peaks
   logic [BIN_W-1:0] bin_q;
   logic [RATE_W-1:0] rate_q;
   logic [PHASE_SAMPLES_W-1:0] phase_q;
+  logic wrapped_q;
   logic [CHIP_W-1:0] chip_q;
   logic [CODE_FRAC_W-1:0] frac_q;
   logic [CODE_FRAC_W-1:0] ahead_frac_q;
@@ -152,6 +154,7 @@ module ppy_search_peaks
       rate_q  <= scan_rate;
       if (scan_new_bin) begin
         phase_q <= first_phase;
+        wrapped_q <= 1'b0;
         chip_q <= first_chip;
         frac_q <= first_frac;
         ahead_frac_q <= start_ahead[CODE_FRAC_W-1:0];
@@ -159,6 +162,7 @@ module ppy_search_peaks
       end
     end else if (cell_valid) begin
       phase_q <= (phase_q + 1'b1 == folded_phases) ? '0 : phase_q + 1'b1;
+      if (phase_q + 1'b1 == folded_phases) wrapped_q <= 1'b1;
       chip_q <= step_chip(chip_q, ahead_carry_q, code_len);
       frac_q <= ahead_frac_q;
       ahead_frac_q <= next_ahead[CODE_FRAC_W-1:0];
@@ -212,6 +216,7 @@ module ppy_search_peaks
           valid: cell_valid,
           value: cell_value,
           phase: phase_q,
+          wrapped: wrapped_q,
           chip: chip_q,
           frac: frac_q
       };
@@ -280,6 +285,7 @@ module ppy_search_peaks
         valid: 1'b1,
         bin: bin_q,
         phase: candidate.phase,
+        wrapped: candidate.wrapped,
         value: candidate.value,
         chip: candidate.chip,
         frac: candidate.frac

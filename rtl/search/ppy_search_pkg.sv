@@ -70,11 +70,13 @@ package ppy_search_pkg;
     logic [SHIFT_W-1:0]            power_shift;
   } acq_job_t;
 
-  // One held peak
+  // One held peak. Its lane index is the folded phase, plus the folded phase
+  // count when wrapped is set.
   typedef struct packed {
     logic                       valid;
     logic [BIN_W-1:0]           bin;
     logic [PHASE_SAMPLES_W-1:0] phase;
+    logic                       wrapped;
     logic [NONCOHERENT_W-1:0]   value;
     logic [CHIP_W-1:0]          chip;
     logic [CODE_FRAC_W-1:0]     frac;

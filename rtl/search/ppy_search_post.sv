@@ -145,7 +145,7 @@ module ppy_search_post
   logic signed [REDUCE_W-1:0] reduce_q;
   logic [CODE_FRAC_W-1:0] reduce_frac_q;
   logic [REDUCE_W-1:0] reduce_modulus_q;
-  logic [1:0] reduce_extra_q;
+  logic [2:0] reduce_extra_q;
   logic reduce_in_range;
 
   logic [1:0] unfold_chain;
@@ -309,8 +309,7 @@ module ppy_search_post
       // Unfolding: chain m starts at the peak phase + m x len / L - E / 2 lanes
       P_STREAM_BASE: begin
         move_base = WIDE_W'({peaks[peak_q].chip, peaks[peak_q].frac});
-        move_step = WIDE_W'(signed'(bin_rate_q[peak_q])) <<
-            (LANE_W - 1 - 32'(job.fields.fold_log));
+        move_step = WIDE_W'(signed'(bin_rate_q[peak_q])) << (LANE_W - 1 - 32'(job.fields.fold_log));
         move_back = 1'b1;
       end
       // Refinement: stream i starts at the lane phase of peak i - E / 2 lanes
@@ -558,12 +557,12 @@ module ppy_search_post
           if (bank_done_q) state_q <= refine ? P_REFINE_PICK : P_UNFOLD_PICK;
         end
 
-        // Resolved phase of the winner: folded phase + m x Pf + e - E / 2
+        // Resolved phase of the winner: lane index + m x Pf + e - E / 2
         P_UNFOLD_PICK: begin
           unfold_chain_q <= unfold_chain;
           unfold_offset_q <= unfold_offset;
           reduce_q <= signed'(REDUCE_W'(peaks[peak_q].phase)) + centred(unfold_offset, unfold_mask);
-          reduce_extra_q <= unfold_chain;
+          reduce_extra_q <= {1'b0, unfold_chain} + {2'b0, peaks[peak_q].wrapped};
           reduce_modulus_q <= REDUCE_W'(job.fields.code_len) << job.fields.spc_log;
           reduce_target_q <= R_PHASE;
           state_q <= P_REDUCE;

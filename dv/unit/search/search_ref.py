@@ -122,7 +122,7 @@ def search(acq, code_bits, snap_codes, lanes, trace=None):
     fold_chips = acq.length // fold
     noise = 0
     cells = 0
-    peaks = []  # [bin, phase, value, chip, frac]
+    peaks = []  # [bin, phase, value, chip, frac, lane index]
 
     def wipe(carrier):
         idx = ((np.arange(n, dtype=np.int64) * carrier) & MASK32) >> 27
@@ -149,7 +149,7 @@ def search(acq, code_bits, snap_codes, lanes, trace=None):
         cd = (signed32(dop) * acq.ratio) >> 32
         rate = (1 << (32 - acq.spc_log)) + d * signed32(cd & MASK32)
         total = groups * width + n
-        chip, frac = (acq.wstart if acq.window else 0), main_start_frac(acq.spc_log)
+        chip, frac = (p0 % pf) // s, main_start_frac(acq.spc_log)
         rep = np.zeros(total, dtype=np.int64)
         phis = []
         for j in range(total):
@@ -189,7 +189,7 @@ def search(acq, code_bits, snap_codes, lanes, trace=None):
                 right = l == count - 1 or v >= block[l + 1]
                 ph = (phase + idx) % pf
                 if left and right:
-                    update(peaks, [b, ph, v, phis[idx][0], phis[idx][1]], s, pf)
+                    update(peaks, [b, ph, v, phis[idx][0], phis[idx][1], phase + idx], s, pf)
     order = sorted(range(len(peaks)), key=lambda i: (-peaks[i][2], i))
     peaks = [peaks[i] for i in order]
     post = post_passes(acq, code_bits, samp_i, samp_q, peaks, lanes, lane_sums)
@@ -241,7 +241,8 @@ def post_passes(acq, code_bits, samp_i, samp_q, peaks, lanes, lane_sums):
 
     passes = 0
     resolved = []
-    for b, ph, v, chip, frac in peaks:
+    lane_index = [peak.pop() for peak in peaks]
+    for (b, ph, v, chip, frac), u in zip(peaks, lane_index):
         dop, carrier, rate = bin_words(acq, b)
         if fold == 1:
             resolved.append((ph, chip, frac))
@@ -257,7 +258,7 @@ def post_passes(acq, code_bits, samp_i, samp_q, peaks, lanes, lane_sums):
             for e in range(width):
                 if best is None or vals[e] > best[0]:
                     ce, fe = back(acq, c0, f0, -e, rate)
-                    best = (int(vals[e]), (ph + m * pf - width // 2 + e) % (acq.length * s), ce, fe)
+                    best = (int(vals[e]), (u + m * pf - width // 2 + e) % (acq.length * s), ce, fe)
         resolved.append(best[1:])
     if peaks:
         passes += 1
@@ -596,6 +597,24 @@ def gen(out, lanes):
         codes = make_signal(rng, bits_b, acq, n, phase, 0.0, 0.6)
         idx = snapshot(codes)
         peaks, noise, cells, passes = search(acq, bits_b, codes, lanes)
+        acq_step(name, acq, idx, 'OK', result=(peaks, noise, cells, passes))
+        lookup_step(f'look_{name}', acq.tag, acq, peaks)
+
+    # Windows from at or above len / L and windows that run on past the folded phase count,
+    # so the lane index of a peak is not its folded phase
+    for name, tag, fold_log, spc_log, phase, wstart, wlen in (
+            ('window_above', 0x265, 2, 0, 2346, 2338, 16),
+            ('window_cross', 0x266, 1, 1, 4099, 2040, 16),
+            ('window_above_cross', 0x267, 2, 1, 6142, 3063, 12)):
+        acq = Acq(tag=tag, slot=2, length=4092, spc_in=8, spc_log=spc_log, fold_log=fold_log,
+                  tcoh=1, nnc=1, first=0, step=0x20000, bins=1, window=1, wstart=wstart,
+                  wlen=wlen)
+        assert acq.check(lanes) == 'OK', name
+        s_, fold, d, t, n, pf, p0, npn = acq.derived(lanes)
+        codes = make_signal(rng, bits_b, acq, n, phase, 0.0, 0.6)
+        idx = snapshot(codes)
+        peaks, noise, cells, passes = search(acq, bits_b, codes, lanes)
+        assert peaks and peaks[0][5] == phase, name
         acq_step(name, acq, idx, 'OK', result=(peaks, noise, cells, passes))
         lookup_step(f'look_{name}', acq.tag, acq, peaks)
 
