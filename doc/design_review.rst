@@ -359,6 +359,26 @@ plan gave the rows marked R6.
        specification's limit, its six runs pass on the tiles. The run takes
        about 18 CPU-minutes, so only ``make test-ram-wrappers`` is in
        ``make test``.
+   * - R6-1
+     - Fold 4, len 1,024, spc 1, a window from chip 300 (at or above
+       len / *L*) and a signal at chip 305. The main passes started the
+       replica at the unreduced window start, so the lane phase Φ of the
+       peak pointed at chip 305 while its folded phase was 49, and the
+       unfolding pass counted the resolved phase from the folded phase and
+       reported 49. A window that runs on past the folded phase count was
+       off by *P*\ :sub:`f` in the same way even when it starts below
+       len / *L*. The handoff, built from Φ, was right.
+     - high
+     - The first group starts at the window start reduced modulo the
+       folded phases, each held peak keeps its lane index *u* (a wrapped bit
+       on the folded phase), and the unfolding counts the resolved phase
+       from *u*. The specification states the rule in Main passes.
+     - ``tb-acq_fold_window`` and ``tb-acq_fold_window_cross`` (fold 2 and
+       4, spc 1 and 2, windows at and above len / *L*, across a multiple of
+       it and below it, against the model and the true phase, and the
+       handoff through TRK and LATCH), ``make test-search`` (three window
+       cases), and ``tb-random_s3``, whose sideband fold 4 search from
+       chip 384 of a 512-chip code showed the same fault.
    * - R6-2
      - The ACQ checks put no bound on the replica rate. A descriptor of 40
        samples a chip with ratio 0x4000_0000 and a first Doppler word of

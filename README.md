@@ -163,7 +163,9 @@ synthesis at 2.0 GB on a loaded machine:
 
 The worst setup slack is +514.7 ps with no failing endpoint, and the
 crossing bounds hold with the slacks of the ingress table below. The
-previous release gave 639,622 cells and +514.7 ps.
+previous release gave 639,622 cells and +514.7 ps. Both top-level runs and
+the 64-lane search run were made before the last search change, which adds
+a bit to each of the four held peaks and widens a 2-bit count to 3 bits.
 
 Units on their own:
 
