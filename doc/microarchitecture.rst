@@ -1702,7 +1702,7 @@ post-passes start and end with the lane array idle and are never scanned.
 
 ``make test-search`` runs the unit at 64 lanes against a NumPy reference
 written from the specification (``dv/unit/search/search_ref.py``), which
-checks every record, acknowledgment and handoff lookup, and all 445 checks
+checks every record, acknowledgment and handoff lookup, and all 463 checks
 pass. The testbench plays the correlator's heaviest use of the primary code
 table throughout (a prime every 136 clocks and a code at just under half a
 chip a sample), with the code memory's own checker bound. The searches at
