@@ -263,11 +263,11 @@ the previous release's RTL and run outside CI.
   change a constraint and has not been done. The correlator, loops and
   search have not been laid out.
 - CI does not fit 60 minutes on two cores. On eight cores, on a clean
-  clone with an empty compiler cache and an empty HOME and with two
-  synthesis runs beside it, `.ci/run` passed in 32 minutes and 166
-  CPU-minutes: lint 72 s and elab 55 s (side by side), formal 41 s, test
-  with its coverage builds 1,462 s, coverage 4 s, mutants 310 s. Two cores
-  would need well over 80 minutes at that CPU time, and an earlier run of
+  clone with an empty compiler cache and an empty HOME, `.ci/run` passed in
+  27 minutes and 148 CPU-minutes: lint 62 s and elab 48 s (side by side),
+  formal 36 s, test with its coverage builds 1,178 s, coverage 3 s, mutants
+  308 s. Two cores would need well over 70 minutes at that CPU time, and an
+  earlier run of
   `taskset -c 0,1 bash .ci/run` had spent 89 minutes when its mutant step
   began. Of a top-level test's time about 80% is the RTL's own evaluation.
 - PLL variance at 25 dB-Hz with a 2 Hz DLL is 1.190 (95% interval 1.157 to
