@@ -608,7 +608,8 @@ and 12 × d1 below the samples per chip when it is TMBOC (``BAD_SPACING``); tcoh
 per chip at most 4,092,000 (``BAD_TCOH``); each bandwidth × tcoh_samples at
 most 163,680,000 (``BAD_BANDWIDTH``); code rate, computed exactly
 without wrapping, between 1 and 2\ :sup:`31` - 1 and at most len × 2\ :sup:`22`,
-so a code period lasts at least one block (``BAD_RATE``); Δ below 2\ :sup:`31` (``BAD_REF_TIME``).
+so a code period lasts at least one block, a limit that the loops also keep
+(``BAD_RATE``); Δ below 2\ :sup:`31` (``BAD_REF_TIME``).
 The channel's code configuration takes the modulation from the descriptor,
 with the secondary code not wiped.
 
@@ -1059,8 +1060,22 @@ descriptor with 40 input samples a chip gives ``BAD_SEARCH``.
      - ``BAD_TCOH``
    * - *N* is at most 262,144
      - ``BAD_SEARCH``
+   * - every bin *b* has a Doppler word first + *b* × step, computed exactly without wrapping, of -2\ :sup:`31` to 2\ :sup:`31` - 1, and a replica rate *R*\ :sub:`b` (Replica) of 0 to 2\ :sup:`33` - 1
+     - ``BAD_RATE``
    * - the queue has a free entry
      - ``BUSY``
+
+The rate check keeps every replica stream moving forward by less than two
+chips a snapshot sample, which is what the replica and the peak scanner can
+follow. Real signals stay within a few millionths of a chip of 1 / *s* chip
+a sample, so only a descriptor or a Doppler range that is wrong for the
+signal is refused. Because the Doppler words of the bins rise or fall
+steadily and *R* never falls as the Doppler word rises, the first and the
+last bin decide the check. For example, 4 input samples a chip at *s* = 1
+(*D* = 4) with ratio 0xFFFF_FFFF and a first Doppler word of 0x4800_0000
+gives *R* = 2\ :sup:`32` + 4 × 0x47FF_FFFF, about 2.12 chips a sample, and
+the ACQ is refused ``BAD_RATE``. With a first Doppler word of 0x3C00_0000
+the rate is about 1.94 chips a sample and the ACQ is accepted.
 
 An accepted ACQ waits in a queue of four and is not acknowledged yet. The
 search acknowledges it when its outcome is known, so every ACQ gets exactly
@@ -1098,8 +1113,9 @@ Carrier wipe
 ~~~~~~~~~~~~
 
 Doppler words are signed carrier cycles per input sample × 2\ :sup:`32`. Bin
-*b* (0 to bins - 1) has the Doppler word dop\ :sub:`b` = first + *b* × step
-and the carrier word per snapshot sample
+*b* (0 to bins - 1) has the Doppler word dop\ :sub:`b` = first + *b* × step,
+which the rate check keeps within the signed 32-bit range, and the carrier
+word per snapshot sample
 
   *F*\ :sub:`b` = *D* × dop\ :sub:`b` (mod 2\ :sup:`32`)
 
@@ -1768,6 +1784,8 @@ recorded but not used by the loops.
      - early tap spacing *d*\ :sub:`1` in input samples (u5) in force for the interval
    * - ``carrier_ratio``
      - chips per carrier cycle × 2\ :sup:`32` (u32)
+   * - ``code_len``
+     - code length len in chips (u14), for the limit on the code rate word
    * - ``modulation``
      - replica modulation in force for the interval (u2: 0 BPSK, 1 BOC(1,1), 2 TMBOC), for the spacing factor
    * - ``flags``
@@ -2239,7 +2257,8 @@ With the state after any reseed::
   Wc  = ((F' + T(e_p, g1)) >>> 32) mod 2^32           new carrier word
   dW  = (Wc - W_prev) mod 2^32, read as s32
   C'  = C + T(e_d, k2) + dW · carrier_ratio            (s32 times u32)
-  Wr  = clamp((C' + T(e_d, k1)) >>> 32, 1, 2^31 - 1)  new code rate word
+  Wr  = clamp((C' + T(e_d, k1)) >>> 32, 1, Wmax)      new code rate word
+  Wmax = min(2^31 - 1, len · 2^22)
 
 The sum *R*' + *R*'' is taken on 65 bits before the shift. S(*R*', q) is
 the term of Interval changes, 0 unless the dump is truncated. The state
@@ -2250,6 +2269,13 @@ advances by *R*'.
 Truncation happens only where the words are formed. Because *C* accumulates the carrier word changes
 times the ratio, the code rate follows the carrier as ``carrier_ratio`` ·
 carrier word, as TRK sets it up.
+
+*W*\ :sub:`max` is the largest code rate that TRK admits, so a code period
+never lasts less than a block and at most one code epoch falls in a block.
+It matters only for codes shorter than 512 chips, and only the word is
+limited, not *C*'. For example, a 64-chip code at 16 input samples a chip
+runs at exactly len × 2\ :sup:`22` = 0x1000_0000 with no Doppler, so a DLL
+correction that would raise the word writes 0x1000_0000 instead.
 
 Outputs
 ~~~~~~~
