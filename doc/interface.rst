@@ -1258,8 +1258,8 @@ the peak's bin, and its carrier word is
 *F*\ :sub:`b` + *D* × ((*o*\ :sub:`q` × step) >>> 3). For each peak the
 group that holds the largest single-lane *S* wins (the lower *q* among equal
 values), and its *o* is the refinement offset. The refined Doppler word is
-dop\ :sub:`b` + ((*o* × step) >>> 3), which leaves at most an eighth of a
-step of error.
+dop\ :sub:`b` + ((*o* × step) >>> 3) (mod 2\ :sup:`32`), which leaves at
+most an eighth of a step of error.
 
 Code refinement. The same pass also refines the code phase of each valid
 peak, because a lane is 1 / *s* chip wide and rounding to the nearest lane
@@ -2260,7 +2260,9 @@ With the state after any reseed::
   Wr  = clamp((C' + T(e_d, k1)) >>> 32, 1, Wmax)      new code rate word
   Wmax = min(2^31 - 1, len · 2^22)
 
-The sum *R*' + *R*'' is taken on 65 bits before the shift. S(*R*', q) is
+The sum *R*' + *R*'' is taken on 65 bits before the shift. The sum inside the clamp of
+*W*\ :sub:`r` is taken modulo 2\ :sup:`64`, like the state additions, and
+its bits 63:32 are read as s32. S(*R*', q) is
 the term of Interval changes, 0 unless the dump is truncated. The state
 becomes *R*'', *F*', *C*', *W*\ :sub:`prev` = *W*\ :sub:`c`, *H* = P' and
 *E*\ :sub:`prev` = ``epoch_time`` mod 2\ :sup:`24`. When the interval length
