@@ -519,6 +519,10 @@ package ppy_model_pkg;
     string table_path;
     longint angle_table[16];
 
+    // updates per channel, and those whose code rate word the limit cut
+    int unsigned rate_updates[int];
+    int unsigned rate_limited[int];
+
     function new(ppy_model_store shared);
       longint angles[16] = '{
           131072,
@@ -768,6 +772,7 @@ package ppy_model_pkg;
     function void update(ppy_model_loop_state ls, bit [511:0] dump, loop_settings_t settings,
                          int unsigned next_samples, int unsigned task_id,
                          int unsigned carrier_ratio, int unsigned modulation,
+                         int unsigned code_len,
                          output int unsigned carrier_word, output int unsigned code_word,
                          output bit [511:0] expected_update);
       bit [15:0] flags = field(dump, 112, 16);
@@ -802,6 +807,8 @@ package ppy_model_pkg;
       int qe;
       int unsigned wc;
       longint wr;
+      longint rate_limit = longint'(code_len) <<< 22;
+      int unsigned channel = field(dump, 8, 8);
 
       // reseed on a new task
       if (reseed) begin
@@ -915,9 +922,20 @@ package ppy_model_pkg;
       dw = longint'(signed'(32'(wc - ls.w_prev)));
       c_next = ls.c + apply(e_d, dll_m[1], dll_e[1]) + dw * longint'({32'd0, carrier_ratio});
       code_sum = c_next + apply(e_d, dll_m[0], dll_e[0]);
+
+      // The word is limited to the largest rate that TRK admits, C' is left as it is
+      if (rate_limit > 64'sh7FFF_FFFF) rate_limit = 64'sh7FFF_FFFF;
       wr = code_sum >>> 32;
+      if (!rate_updates.exists(channel)) begin
+        rate_updates[channel] = 0;
+        rate_limited[channel] = 0;
+      end
+      rate_updates[channel]++;
       if (wr < 1) wr = 1;
-      if (wr > 64'sh7FFF_FFFF) wr = 64'sh7FFF_FFFF;
+      if (wr > rate_limit) begin
+        wr = rate_limit;
+        rate_limited[channel]++;
+      end
 
       ls.r = r_scaled;
       ls.f = f_next;
@@ -2678,8 +2696,8 @@ unchecked until the next TRK or STOP", index, cmd.id, cmd.opcode));
           bit [511:0] expected_update;
           int unsigned loop_words[2];
           loops.update(ls, next_due[n].record, next_due[n].settings, next_due[n].next_samples,
-                       next_due[n].task_id, carrier_ratio, modulation, loop_words[0],
-                       loop_words[1], expected_update);
+                       next_due[n].task_id, carrier_ratio, modulation, code_len,
+                       loop_words[0], loop_words[1], expected_update);
           next_due[n].carrier_word = loop_words[0];
           next_due[n].code_word = loop_words[1];
           if (update_records) expected_update_queue.push_back(expected_update);

@@ -689,3 +689,189 @@ class ppy_tb_test_tmboc_spacing_checks extends ppy_tb_test;
     env.command(OP_RECFG, args, ACK_BAD_SPACING, ack, "RECFG TMBOC to d1 4");
   endtask
 endclass
+
+// Code rate words at the limit len x 2^22, where a code period lasts exactly one block. Every
+// channel tracks noise with a wide DLL and no carrier loop. It starts at chip 0 with a fraction
+// one sample's step less 2^-18 chip, so every epoch falls on a block's first sample and the
+// sample before it lies 0x4000 short of the carry, and a word raised by more than about 16 would
+// put a second epoch on the block's last sample. The first part runs a 64-chip code at 16
+// samples a chip. The second re-tasks every channel to a 128-chip code at 8 samples a chip, and
+// every fourth channel takes a Doppler that starts its rate below the limit through the carrier
+// ratio. The model checks every DUMP, UPDATE and ACK bit for bit, and the test checks the limit
+// and the one dump a block on the records and that both sides of the limit were reached.
+class ppy_tb_test_trk_rate_limit extends ppy_tb_test;
+  localparam int DescShort = 0;
+  localparam int DescLong = 1;
+  localparam int SlotShort = 30;
+  localparam int SlotLong = 31;
+  localparam int ShortLength = 64;
+  localparam int LongLength = 128;
+  localparam int ShortSpc = 16;
+  localparam int LongSpc = 8;
+  localparam int DllBw = 255;
+  localparam int Parts = 3;
+  localparam int DumpsPerPart = 40;
+
+  bit [31:0] long_ratio;
+  longint unsigned second_start[int];
+
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+    long_ratio = 32'(longint'(L5ChipRate / L5Carrier * TwoTo32));
+  endfunction
+
+  // Re-tasking running channels takes about a block a channel
+  virtual function longint unsigned cycle_budget();
+    return 3_000_000 + 10_240 * longint'(2 * DumpsPerPart + 2 * env.num_channels + 40);
+  endfunction
+
+  function bit pulled_below(int channel);
+    return channel % 4 == 3;
+  endfunction
+
+  task automatic descriptor(int index, int spc, bit [31:0] chip_rate, bit [31:0] ratio);
+    env.descriptor_spc[index] = spc;
+    env.write_reg(16'(desc_addr(index, 0)), 32'(spc));
+    env.write_reg(16'(desc_addr(index, 1)), chip_rate);
+    env.write_reg(16'(desc_addr(index, 2)), rng.next32());
+    env.write_reg(16'(desc_addr(index, 3)), ratio);
+    env.write_reg(16'(desc_addr(index, 4)), 0);
+  endtask
+
+  // The reference time is the boundary one block back, so it cannot lie ahead of the core's own
+  // sample time, and a whole number of periods separates it from any start block.
+  task automatic start(int channel, int descriptor, int slot, int length, int spc, int d1, int d2,
+                       bit [31:0] doppler, int expect_status, output longint unsigned start_block);
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    longint unsigned blocks = env.fe.core_time / 1024;
+    longint unsigned reference = 1024 * (blocks > 0 ? blocks - 1 : 0);
+    args = '{default: 0};
+    args[0] = {8'd0, 8'(slot), 4'd0, 1'b0, 3'(descriptor), 2'd0, 6'(channel)};
+    args[1] = {3'd0, 5'(d2), 3'd0, 5'(d1), 2'd0, 14'(length)};
+    args[2] = {14'd0, 18'((1 << 18) / spc - 1)};
+    args[3] = doppler;
+    args[4] = reference[31:0];
+    args[5] = common_word5(1, 0, 0, DllBw);
+    env.command(OP_TRK, args, expect_status, ack, $sformatf(
+                "TRK channel %0d, %0d chips at %0d samples a chip, Doppler word %0d", channel,
+                length, spc, $signed(doppler)));
+    start_block = ack != '0 ? env.ack_start_block(ack) : 0;
+  endtask
+
+  function int dumps_from(int channel, longint unsigned t);
+    int count = 0;
+    if (env.dumps.exists(channel))
+      foreach (env.dumps[channel][n]) if (record_time(env.dumps[channel][n]) >= t) count++;
+    return count;
+  endfunction
+
+  task automatic wait_part(int channel, longint unsigned start_block, string part);
+    longint unsigned limit = env.cycle + 10_240 * longint'(DumpsPerPart + 2 * env.num_channels + 8);
+    while (env.cycle < limit && dumps_from(channel, 1024 * start_block) < DumpsPerPart)
+      @(posedge env.core_vif.clk);
+    if (dumps_from(channel, 1024 * start_block) < DumpsPerPart)
+      $error("%s: channel %0d has %0d dumps from its start block %0d, %0d expected", part, channel,
+             dumps_from(channel, 1024 * start_block), start_block, DumpsPerPart);
+  endtask
+
+  task automatic body();
+    bit short_code[];
+    bit long_code[];
+    longint unsigned first_start[int];
+    longint unsigned unused;
+
+    env.set_ctrl(0, 1);
+    descriptor(DescShort, ShortSpc, 32'(ShortLength) << 22, 0);
+    descriptor(DescLong, LongSpc, 32'(LongLength) << 22, long_ratio);
+    random_code(short_code, ShortLength);
+    random_code(long_code, LongLength);
+    env.load_code(SlotShort, short_code);
+    env.load_code(SlotLong, long_code);
+
+    // 64 chips at 16 samples a chip on every channel
+    for (int c = 0; c < env.num_channels; c++)
+      start(c, DescShort, SlotShort, ShortLength, ShortSpc, 1 + c % 8, 1 + c % 8 + c % 5, 0, ACK_OK,
+            first_start[c]);
+    for (int c = 0; c < env.num_channels; c++) wait_part(c, first_start[c], "64-chip code");
+
+    // A Doppler that raises the rate past the limit is refused
+    start(0, DescLong, SlotLong, LongLength, LongSpc, 1, 2, hz_to_word(300.0), ACK_BAD_RATE,
+          unused);
+
+    // 128 chips at 8 samples a chip, every fourth channel below the limit
+    for (int c = 0; c < env.num_channels; c++) begin
+      bit [31:0] doppler = pulled_below(c) ? hz_to_word(-real'(rng.range(300, 1500))) : 0;
+      start(c, DescLong, SlotLong, LongLength, LongSpc, 1 + c % 4, 1 + c % 4 + c % 3, doppler,
+            ACK_OK, second_start[c]);
+    end
+    for (int c = 0; c < env.num_channels; c++) wait_part(c, second_start[c], "128-chip code");
+  endtask
+
+  // Part of a record: 0 the 64-chip code, 1 the 128-chip code at the limit, 2 below it
+  function int part_of(int channel, longint unsigned t);
+    if (!second_start.exists(channel) || t < 1024 * second_start[channel]) return 0;
+    return pulled_below(channel) ? 2 : 1;
+  endfunction
+
+  function longint unsigned limit_of(int part);
+    return longint'(part == 0 ? ShortLength : LongLength) << 22;
+  endfunction
+
+  // Record checks that the specification's limit gives directly, and the reach of the run
+  virtual function void after_finish();
+    string names[Parts] = '{"64 chips", "128 chips", "128 chips with Doppler"};
+    int at_limit[Parts] = '{default: 0};
+    int under[Parts] = '{default: 0};
+    int limited = 0;
+    int computed = 0;
+
+    for (int c = 0; c < env.num_channels; c++) begin
+      ppy_model_channel channel = env.model.channels[c];
+      longint last_block = -1;
+      if (channel.dumps_unchecked != 0 || channel.updates_unchecked != 0 || channel.tasks_lost != 0)
+        $error("channel %0d: the model left %0d DUMPs, %0d UPDATEs and %0d tasks unchecked", c,
+               channel.dumps_unchecked, channel.updates_unchecked, channel.tasks_lost);
+      if (channel.updates_checked < 2 * DumpsPerPart)
+        $error("channel %0d: %0d UPDATEs checked against the model, at least %0d expected", c,
+               channel.updates_checked, 2 * DumpsPerPart);
+      if (env.model.loops.rate_limited.exists(c)) begin
+        limited += env.model.loops.rate_limited[c];
+        computed += env.model.loops.rate_updates[c];
+      end
+      if (env.dumps.exists(c))
+        foreach (env.dumps[c][n]) begin
+          longint unsigned t = record_time(env.dumps[c][n]);
+          bit [63:0] words = record_beat(env.dumps[c][n], 7);
+          if (longint'(t / 1024) == last_block)
+            $error("%s: a second dump of channel %0d in block %0d", record_name(env.dumps[c][n]),
+                   c, t / 1024);
+          last_block = longint'(t / 1024);
+          if (longint'(words[63:32]) > limit_of(part_of(c, t)))
+            $error("%s: code rate 0x%08x in force, above the limit 0x%08x",
+                   record_name(env.dumps[c][n]), words[63:32], limit_of(part_of(c, t)));
+        end
+    end
+
+    foreach (env.records[n])
+    if (record_type(env.records[n]) == REC_UPDATE) begin
+      bit [63:0] words = record_beat(env.records[n], 2);
+      int part = part_of(record_channel(env.records[n]), record_time(env.records[n]));
+      longint unsigned rate = longint'(words[63:32]);
+      if (rate == 0 || rate > limit_of(part))
+        $error("%s: code rate word 0x%08x outside 1 to 0x%08x", record_name(env.records[n]),
+               rate, limit_of(part));
+      else if (rate == limit_of(part)) at_limit[part]++;
+      else under[part]++;
+    end
+
+    $display("rate limit: the model limited %0d of %0d code rate words", limited, computed);
+    foreach (names[k]) begin
+      $display("rate limit: %s, %0d UPDATEs at the limit 0x%08x, %0d below", names[k],
+               at_limit[k], limit_of(k), under[k]);
+      if (at_limit[k] == 0 || under[k] == 0)
+        $error("rate limit: %s did not reach both sides of the limit", names[k]);
+    end
+    if (limited == 0) $error("rate limit: the model never limited a code rate word");
+  endfunction
+endclass

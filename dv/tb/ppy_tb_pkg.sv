@@ -197,6 +197,10 @@ package ppy_tb_pkg;
         ppy_tb_test_tmboc_spacing_checks tmboc_spacing_checks = new(env);
         return tmboc_spacing_checks;
       end
+      "trk_rate_limit": begin
+        ppy_tb_test_trk_rate_limit trk_rate_limit = new(env);
+        return trk_rate_limit;
+      end
       default: begin
         ppy_tb_test search_test = make_search_test(name, env);
         return search_test != null ? search_test : make_random_test(name, env);

@@ -196,8 +196,9 @@ class Loops:
         self.g = gains
         self.valid = False
         self.e_prev = 0
+        self.limited = 0
 
-    def update(self, dump, bws, n, n_next, d1, task, ratio, modulation):
+    def update(self, dump, bws, n, n_next, d1, task, ratio, modulation, length):
         flags = get(dump, 112, 16)
         code_rate = get(dump, 480, 32)
         wiped = (flags >> 3) & 1
@@ -249,7 +250,12 @@ class Loops:
         wc = (s64(f + gain_apply(e_p, g1)) >> 32) & M32
         dw = s_wrap(wc - self.w_prev, 32)
         c = s64(self.c + gain_apply(e_d, k2) + dw * ratio)
-        wr = min((1 << 31) - 1, max(1, s64(c + gain_apply(e_d, k1)) >> 32))
+        # only the word is limited, c keeps its value
+        limit = min((1 << 31) - 1, length << 22)
+        wr = max(1, s64(c + gain_apply(e_d, k1)) >> 32)
+        if wr > limit:
+            wr = limit
+            self.limited += 1
         self.r, self.f, self.c, self.w_prev, self.e_prev = rescaled, f, c, wc, epoch
         self.h, self.h_valid, self.valid, self.task = p, True, True, task
 
@@ -319,6 +325,7 @@ class Scenario:
         self.gen_base = 1
         self.gap_block = gap_block
         self.gap_offset = int(rng.integers(0, BLOCK))
+        self.block_aligned = block_aligned
         if block_aligned:
             # exact rate and no Doppler put every epoch on a block's first sample, and with 256
             # chips at 4 samples a chip the rate is exactly len x 2^22, the highest TRK accepts
@@ -459,7 +466,7 @@ def reference(sc, gains):
                     next_tcoh = sc.recfg[3] if e == swap_at else tcoh
                     new_words, upd = loops.update(rec, bws, tcoh * length * sc.spc,
                                                   next_tcoh * length * sc.spc, d1, 1, sc.ratio,
-                                                  sc.modulation)
+                                                  sc.modulation, length)
                     if sc.update_records:
                         recs.append(upd)
                     first_gen = first_task = False
@@ -489,6 +496,8 @@ def reference(sc, gains):
         prev_words = words
         if new_words is not None:
             words = new_words
+    if sc.block_aligned and loops.limited == 0:
+        raise SystemExit("%s: no code rate word reached len x 2^22" % sc.name)
     return out
 
 
