@@ -25,6 +25,7 @@ module ppy_loop_engine
     input  logic                              start_tmboc,
     input  logic         [       EPOCH_W-1:0] start_shortfall,
     input  logic         [              31:0] start_ratio,
+    input  logic         [        CHIP_W-1:0] start_code_len,
     input  logic                              start_wiped,
     input  logic                              start_truncated,
     input  logic                              start_same_interval,

@@ -245,6 +245,7 @@ package ppy_pkg;
     logic [SPACING_W-1:0]        early_spacing;
     loop_cfg_t                   loop;
     logic [FREQ_W-1:0]           carrier_ratio;
+    logic [CHIP_W-1:0]           code_len;
     modulation_e                 modulation;
     logic [FLAGS_W-1:0]          flags;
     sample_time_t                epoch_time;

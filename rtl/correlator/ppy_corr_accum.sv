@@ -176,6 +176,7 @@ module ppy_corr_accum
     dump_next.early_spacing = swapped ? params.shadow.early_spacing : params.active.early_spacing;
     dump_next.loop = loop_now;
     dump_next.carrier_ratio = ratio_now;
+    dump_next.code_len = swapped ? params.shadow.code.code_len : params.active.code.code_len;
     dump_next.modulation = swapped ? params.shadow.code.modulation : params.active.code.modulation;
     dump_next.flags[FLAG_FIRST_OF_GEN] = first_of_gen;
     dump_next.flags[FLAG_TRUNCATED] = swap_here && !period_last;

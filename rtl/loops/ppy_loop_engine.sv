@@ -28,6 +28,7 @@ module ppy_loop_engine
     input  logic                              start_tmboc,
     input  logic         [       EPOCH_W-1:0] start_shortfall,
     input  logic         [              31:0] start_ratio,
+    input  logic         [        CHIP_W-1:0] start_code_len,
     input  logic                              start_wiped,
     input  logic                              start_truncated,
     input  logic                              start_same_interval,
@@ -562,6 +563,20 @@ module ppy_loop_engine
   logic        [63:0] alu_result;
   logic signed [31:0] high_word;
   logic        [16:0] row_rounded;
+  logic               rate_limited;
+  logic        [30:0] rate_limit;
+  logic               rate_over;
+
+  // The code rate word is at most min(2^31 - 1, len << 22). A code of 512
+  // chips or more is held at 2^31 - 1 by the word's sign alone, and for a
+  // shorter one the limit has zeros in its low 22 bits, so the comparison is
+  // a 9-bit one with the low bits ORed. The length is read in place. A length
+  // of 0, which TRK never admits, gives the word 1.
+  assign rate_limited = (start_code_len[CHIP_W-1:9] == '0);
+  assign rate_limit = {start_code_len[8:0], 21'd0, start_code_len[8:0] == '0};
+  assign rate_over = rate_limited && ((high_word[30:22] > start_code_len[8:0]) ||
+                                      ((high_word[30:22] == start_code_len[8:0]) &&
+                                       (high_word[21:0] != '0)));
 
   always_comb begin
     high_word   = alu_sum_q[63:32];
@@ -570,6 +585,7 @@ module ppy_loop_engine
     unique case (alu_opcode_q[1])
       OP_CLAMP_RATE: begin
         if (high_word < 1) alu_result = 64'd1;
+        else if (rate_over) alu_result = {33'd0, rate_limit};
         else alu_result = {32'd0, high_word};
       end
       OP_ROW:  alu_result = (row_rounded > 17'd256) ? 64'd256 : 64'(row_rounded);

@@ -221,6 +221,7 @@ module ppy_loops
       .start_tmboc          (dump_q.modulation == MOD_TMBOC),
       .start_shortfall      (shortfall_q),
       .start_ratio          (dump_q.carrier_ratio),
+      .start_code_len       (dump_q.code_len),
       .start_wiped          (dump_q.flags[FLAG_WIPED]),
       .start_truncated      (dump_q.flags[FLAG_TRUNCATED]),
       .start_same_interval  (same_interval_q),

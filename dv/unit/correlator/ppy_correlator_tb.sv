@@ -496,6 +496,7 @@ module ppy_correlator_tb;
             dump.early_spacing = settings.early_spacing;
             dump.loop = settings.loop;
             dump.carrier_ratio = settings.carrier_ratio;
+            dump.code_len = settings.code.code_len;
             dump.modulation = settings.code.modulation;
             dump.flags[FLAG_FIRST_OF_GEN] = m.first_of_gen;
             dump.flags[FLAG_TRUNCATED] = swap_here && !period_last;

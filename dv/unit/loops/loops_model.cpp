@@ -305,12 +305,17 @@ void loops_model_gains(int pll_bw, int fll_bw, int dll_bw, int samples, int earl
 // Every dump produces an update; returns 1
 int loops_model_dump(int channel, int task, int flags, int carrier_freq, int code_rate, int ratio,
                      int pll_bw, int fll_bw, int dll_bw, int samples, int next_samples,
-                     int early_spacing, int modulation, int epoch_time, int e_i, int e_q, int p_i,
-                     int p_q, int l_i, int l_q,
+                     int early_spacing, int code_len, int modulation, int epoch_time, int e_i,
+                     int e_q, int p_i, int p_q, int l_i, int l_q,
                      int *carrier_word, int *code_word, int *pll_error, int *fll_error,
                      int *dll_error) {
     if (!table_loaded) {
         fprintf(stderr, "loops_model: no table\n");
+        exit(2);
+    }
+    // code_len is u14, and TRK admits 1 to 16,383, so the limit below is never under 1
+    if (code_len < 1 || code_len > 16383) {
+        fprintf(stderr, "loops_model: code_len %d is outside 1 to 16,383\n", code_len);
         exit(2);
     }
     const bool first_of_gen = flags & 1, truncated = flags & 2, wiped = flags & 8,
@@ -371,9 +376,10 @@ int loops_model_dump(int channel, int task, int flags, int carrier_freq, int cod
     int32_t dw = int32_t(wc - s.last_carrier);
     int64_t aid = int64_t(dw) * int64_t(uint32_t(ratio));
     s.code = add(add(s.code, term(dll, g.k2)), aid);
+    // the word, not the state, is held to the rate that TRK admits for the code length
+    const int64_t wmax = std::min<int64_t>(0x7fffffff, int64_t(code_len) << 22);
     int64_t wr = asr(add(s.code, term(dll, g.k1)), 32);
-    if (wr < 1) wr = 1;
-    if (wr > 0x7fffffff) wr = 0x7fffffff;
+    wr = std::min<int64_t>(std::max<int64_t>(wr, 1), wmax);
 
     s.last_carrier = wc;
     s.last_epoch = epoch;

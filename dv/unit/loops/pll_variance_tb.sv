@@ -389,6 +389,7 @@ module pll_variance_tb;
       d.loop.tcoh_samples = TCOH_SAMPLES_W'(TCOH_SAMPLES);
       d.next_tcoh_samples = TCOH_SAMPLES_W'(TCOH_SAMPLES);
       d.early_spacing = SPACING_W'(EARLY_SPACING);
+      d.code_len = CHIP_W'(CODE_LEN);
       d.loop.tcoh_periods = TCOH_W'(TCOH_PERIODS);
       d.loop.pll_bw = BW_W'(PLL_BW);
       d.loop.fll_bw = '0;

@@ -4,6 +4,9 @@ module tb_loops;
 
   localparam int NUM_CHANNELS = 48;
   localparam real TWO_PI = 6.283185307179586;
+  // A code of 1,023 chips, whose code rate limit is the word's own 2^31 - 1, for the dumps that
+  // do not test the limit
+  localparam int UnlimitedLength = 1023;
 
   import "DPI-C" function void loops_model_init(input string table_path);
   import "DPI-C" function void loops_model_reset();
@@ -26,6 +29,7 @@ module tb_loops;
     input  int samples,
     input  int next_samples,
     input  int early_spacing,
+    input  int code_len,
     input  int modulation,
     input  int epoch_time,
     input  int e_i,
@@ -203,6 +207,7 @@ module tb_loops;
         int'(d.loop.tcoh_samples),
         int'(d.next_tcoh_samples),
         int'(d.early_spacing),
+        int'(d.code_len),
         int'(d.modulation),
         int'(d.epoch_time[31:0]),
         d.sums[TAP_E].i,
@@ -276,6 +281,13 @@ module tb_loops;
     if ($urandom_range(3) == 0) d.next_tcoh_samples = TCOH_SAMPLES_W'($urandom_range(4092000, 1));
     if ($urandom_range(15) == 0) d.next_tcoh_samples = '0;
     d.early_spacing = SPACING_W'($urandom_range(MAX_SPACING));
+    // Lengths below 512 chips limit the code rate word, and the rates are drawn over the whole
+    // range, so the limit takes a good share of the words
+    case ($urandom_range(3))
+      0: d.code_len = CHIP_W'($urandom_range(511, 1));
+      1: d.code_len = CHIP_W'($urandom_range(520, 504));
+      default: d.code_len = CHIP_W'($urandom_range(16383, 1));
+    endcase
     d.modulation = modulation_e'($urandom_range(2));
     d.loop.tcoh_periods = 8'($urandom_range(255, 1));
     d.loop.pll_bw = 8'($urandom_range(255, 0));
@@ -522,6 +534,7 @@ module tb_loops;
         d.loop.tcoh_samples = TCOH_SAMPLES_W'(run.samples);
         d.next_tcoh_samples = TCOH_SAMPLES_W'(run.samples);
         d.early_spacing = SPACING_W'(run.early_spacing);
+        d.code_len = CHIP_W'(UnlimitedLength);
         d.modulation = modulation_e'(run.modulation);
         d.loop.tcoh_periods = 8'd20;
         d.flags[FLAG_WIPED] = 1'b1;
@@ -712,6 +725,7 @@ linear model, %.3f Hz without the FLL", real'(pll_bw) / 8.0, real'(fll_bw) / 8.0
         d.loop.tcoh_samples = TCOH_SAMPLES_W'(samples[phase]);
         d.next_tcoh_samples = TCOH_SAMPLES_W'(next);
         d.early_spacing = SPACING_W'(2);
+        d.code_len = CHIP_W'(UnlimitedLength);
         d.loop.tcoh_periods = 8'd1;
         d.loop.pll_bw = 8'(bw[phase]);
         d.flags[FLAG_WIPED] = 1'b1;
@@ -998,6 +1012,7 @@ within %.0f s, envelope without the RECFG %.3f deg, cut transient %.3f deg; word
       d.loop.tcoh_samples = TCOH_SAMPLES_W'(40920);
       d.next_tcoh_samples = TCOH_SAMPLES_W'(40920);
       d.early_spacing = SPACING_W'(2);
+      d.code_len = CHIP_W'(UnlimitedLength);
       d.loop.pll_bw = 8'd80;
       d.flags[FLAG_WIPED] = 1'b1;
       d.flags[FLAG_FIRST_OF_TASK] = (k == 0);
@@ -1018,6 +1033,97 @@ within %.0f s, envelope without the RECFG %.3f deg, cut transient %.3f deg; word
              predicted);
     verdict("0.1 rad at 10 Hz, 1 ms drives the frequency state",
             board.errors == start_errors && moved > predicted - 1.5 && moved < predicted + 1.5);
+  endtask
+
+  // Code rate limit. A channel starts at exactly its limit Wmax = min(2^31 - 1, len << 22), the
+  // rate of one code period a block, and a DLL error pushes the rate up and then down, or down
+  // and then up. A second channel takes the same dumps with a 16,383-chip code, whose limit is
+  // 2^31 - 1, so it runs the same state unlimited. Every word must match the reference, and the
+  // limited word must be the smaller of the unlimited one and Wmax: held at Wmax while the rate
+  // is pushed past it, and back on the unlimited word once the rate falls below, which shows
+  // that the state was not limited. The early spacing is 0, so the spacing factor does not
+  // depend on the dump's code rate and both channels keep the same state. Lengths 64 and 511
+  // have the limit len << 22. At 512 chips the limit is 2^31 - 1, and len << 22 would be 2^31,
+  // so that channel starts at 0x7FF0_0000, above 511 << 22, and its word must follow the
+  // unlimited one up. It does not start at 2^31 - 1 itself, because there any push up wraps the
+  // state C' modulo 2^64 and both words become 1.
+  task automatic test_rate_limit();
+    int lengths[3] = '{64, 511, 512};
+    int starts[3] = '{32'h1000_0000, 32'h7fc0_0000, 32'h7ff0_0000};
+    int start_errors = board.errors;
+    int start_checked = board.checked;
+    bit ok = 1;
+    update_ready_percent = 100;
+    record_ready_percent = 100;
+    foreach (lengths[n]) begin
+      longint limit = (longint'(lengths[n]) << 22 > 64'h7fff_ffff) ? 64'h7fff_ffff :
+          longint'(lengths[n]) << 22;
+      for (int order = 0; order < 2; order++) begin
+        int  words[2] = '{starts[n], starts[n]};
+        int  risen = 0;
+        int  held = 0;
+        int  below = 0;
+        int  rejoined = 0;
+        int  up_limited = 0;
+        for (int k = 0; k < 12; k++) begin
+          // up then down, or down then up, six updates each
+          bit     up = (order == 0) ? (k < 6) : (k >= 6);
+          real    early = up ? 0.6 : 0.4;
+          longint expected;
+          for (int side = 0; side < 2; side++) begin
+            dump_t d = '0;
+            d.loop.tcoh_samples = TCOH_SAMPLES_W'(1024);
+            d.next_tcoh_samples = TCOH_SAMPLES_W'(1024);
+            d.loop.tcoh_periods = 8'd1;
+            d.loop.dll_bw = 8'd255;
+            d.early_spacing = '0;
+            d.code_len = CHIP_W'((side == 0) ? lengths[n] : 16383);
+            d.modulation = MOD_BPSK;
+            d.flags[FLAG_FIRST_OF_TASK] = (k == 0);
+            d.flags[FLAG_FIRST_OF_GEN] = (k == 0);
+            d.channel = CHAN_W'(40 + side);
+            d.task_id = 8'(10 + 2 * n + order);
+            d.epoch_time = 48'(longint'(k + 1) * 1024);
+            d.carrier_ratio = 32'h0100_0000;
+            d.carrier_freq = 32'h0010_0000;
+            d.code_rate = words[side];
+            d.sums[TAP_P] = '{0, 32'd1000000};
+            d.sums[TAP_E] = '{0, 32'(int'(1.0e6 * early))};
+            d.sums[TAP_L] = '{0, 32'(int'(1.0e6 * (1.0 - early)))};
+            send(d);
+            drain(5000);
+            words[side] = last_code_word;
+          end
+          if ($test$plusargs("trace"))
+            $display("  len %0d update %0d %s: word %h, unlimited %h", lengths[n], k,
+                     up ? "up" : "down", words[0], words[1]);
+          expected = (longint'(words[1]) > limit) ? limit : longint'(words[1]);
+          if (longint'(words[0]) != expected) begin
+            ok = 0;
+            $display("ERROR rate limit, len %0d update %0d: word %h, unlimited %h, limit %h",
+                     lengths[n], k, words[0], words[1], limit);
+          end
+          if (up && longint'(words[0]) == limit) held++;
+          if (up && words[0] > starts[n]) risen++;
+          if (up && longint'(words[1]) > limit) up_limited++;
+          if (!up && longint'(words[0]) < limit) below++;
+          if ((order == 0) && !up && words[0] == words[1] && longint'(words[1]) < limit) rejoined++;
+        end
+        $display("rate limit: len %0d, %s: start %h, limit %h, word at the limit %0d of 6 up \
+(unlimited above it %0d) and above the start %0d, below the limit %0d of 6 down", lengths[n],
+                 (order == 0) ? "up then down" : "down then up", starts[n], limit, held,
+                 up_limited, risen, below);
+        // below 512 chips the up error would take the word past the limit, which holds it there,
+        // and at 512 the word rises past 511 << 22
+        if (lengths[n] < 512 && (held == 0 || up_limited == 0)) ok = 0;
+        if (lengths[n] >= 512 && risen == 0) ok = 0;
+        if (below == 0) ok = 0;
+        // after the limit the unlimited state brings the word back below it
+        if (order == 0 && rejoined == 0) ok = 0;
+      end
+    end
+    verdict("code rate word limited to min(2^31 - 1, len << 22) from a start at the limit",
+            ok && board.errors == start_errors && board.empty() && board.checked > start_checked);
   endtask
 
   initial begin
@@ -1057,6 +1163,7 @@ within %.0f s, envelope without the RECFG %.3f deg, cut transient %.3f deg; word
       test_records_off();
       test_reset_mid_traffic();
       test_small_error();
+      test_rate_limit();
       test_bandwidth(carrier_run(80, 0, 40920, 3000));
       test_bandwidth(carrier_run(80, 0, 818400, 600));
       test_bandwidth(carrier_run(200, 0, 818400, 600));
