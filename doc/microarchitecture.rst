@@ -635,7 +635,10 @@ samples a requirement of the correlator. All codes the requirements name
 have a period of at least 1 ms (40,920 samples), and the specification has
 TRK reject a code rate above len × 2\ :sup:`22` (``BAD_RATE``) for this
 reason. The channel manager makes that check on the exact rate before the
-TRK propagation.
+TRK propagation. The loops keep the same limit on every code rate word
+they write, so a DLL update cannot shorten the period below a block
+either. Each dump carries the code length (``code_len``) for this, taken
+from the code configuration in force for the interval.
 
 ``make test-correlator`` runs the unit against a per-sample model of the
 tracking arithmetic written from the specification, four runs at 4
@@ -682,8 +685,9 @@ is built.
 Dump queue and state
 ~~~~~~~~~~~~~~~~~~~~
 
-Dumps queue in a ``ppy_ram_1r1w`` FIFO of ``NUM_CHANNELS`` entries of 567
-bits, one block's worth, and the correlator is not held off. Filter state
+Dumps queue in a ``ppy_ram_1r1w`` FIFO of ``NUM_CHANNELS`` entries of 609
+bits (``dump_t``, with the code length for the code rate limit), one
+block's worth, and the correlator is not held off. Filter state
 lives in a second ``ppy_ram_1r1w`` of ``NUM_CHANNELS`` entries of 289 bits
 (``loop_state_t``: the three 64-bit integrators, the last carrier word, the
 low 24 bits of the last epoch time, the stored prompt for the FLL, a valid
@@ -733,7 +737,7 @@ and a dump 115 clocks in the unit with its four control states, against the
      - operands, then one 17 × 17 product, then normalize (gain products) or shift (filter terms and the pieces of the rate rescale)
    * - adder
      - 3
-     - operands, then one 64-bit add or subtract (or the largest of four magnitudes for a normalization), then clamp, round or normalize shift
+     - operands, then one 64-bit add or subtract (or the largest of four magnitudes for a normalization), then clamp (the code rate word against 1 and *W*\ :sub:`max`), round or normalize shift
    * - gain table
      - 3
      - registered ROM entry and step (``ppy_loop_gain_table``), then step times fraction, then interpolated value and normalization
@@ -755,8 +759,13 @@ RAM because the program reads two operands and the units write up to four
 results in one clock.
 
 ``make synth-unit UNIT=ppy_loops UNIT_CHANNELS=8 UNIT_LANES=64`` gives
-38,965 cells with the dump FIFO and the state in 20 RAM macros, and a worst
-setup slack of +536.1 ps at the slow corner on the synthesized netlist.
+39,050 cells with the dump FIFO and the state in 21 RAM macros, and a worst
+setup slack of +662.3 ps at the slow corner on the synthesized netlist.
+Before the code rate limit it gave 38,965 cells in 20 macros and +536.1 ps.
+The 14 bits of the code length take the dump FIFO from 13 macros of 46
+bits to 14 at this size. The worst path still ends at the normalize shift
+amount, after the largest of four magnitudes in the adder's second stage,
+and the clamp is not among the 20 worst paths.
 ``make synth-unit UNIT=ppy_loops`` gave 39,024 cells in 15 macros and
 +643.9 ps at full size, measured before the BOC spacing factor's floor was
 lowered from 8,192 to 256. Note that the flow keeps the netlist of an
@@ -770,6 +779,20 @@ the flag that the interval length does not change, which makes both
 interval ratios exactly one. The ratio operation runs the CORDIC in its
 ratio form on the two mantissas and adds the exponent difference of the two
 lengths when it writes the result.
+
+The code rate word is clamped to 1 and *W*\ :sub:`max` = min(2\ :sup:`31` - 1,
+len × 2\ :sup:`22`) in the last stage of the adder, after the add of
+*C*' and the proportional term. Only the word written to
+``R_CODE_WORD`` is limited, and *C*' goes back to the state as it is. The
+length is the dump's ``code_len``, read in place like the other dump
+fields. A code of 512 chips or more leaves only 2\ :sup:`31` - 1, which the
+signed high word of the sum can never exceed, so the stage compares only
+for shorter codes. There len × 2\ :sup:`22` has 22 low zero bits, and
+the comparison is one of 9 bits with the 22 low bits of the word ORed, not
+a wide add. A length of 0, which TRK never admits, gives the word 1.
+Note that a rate pushed past 2\ :sup:`31` - 1 wraps the 64-bit sum modulo
+2\ :sup:`64`, as the specification has it, and the word then becomes 1, so
+a channel at the top of the admitted range has no room above it.
 
 The truncated-dump term S(*R*', q) is formed from the stored rate *R*
 rather than from *R*', early in the program while the CORDIC works on the
@@ -821,8 +844,14 @@ within 10,000 clocks of its arrival.
 
 ``make test-loops`` also checks all outputs bit-exactly against a C++
 model written from the specification and measures the loop noise
-bandwidths. The measured figures are in the Measured loop behaviour table
-of the specification.
+bandwidths. The random dumps draw code lengths below 512 chips and around
+512, so the code rate limit applies to many of their words. A directed
+case starts channels of 64 and 511 chips at exactly len × 2\ :sup:`22`,
+pushes the rate up and down with a DLL error, and checks against a
+16,383-chip channel with the same dumps that the word is the smaller of the
+unlimited word and *W*\ :sub:`max`. A 512-chip channel above
+511 × 2\ :sup:`22` must follow the unlimited word. The measured figures
+are in the Measured loop behaviour table of the specification.
 
 Channel manager
 ---------------
@@ -1149,7 +1178,8 @@ it is built:
    the swap with the new generation at slot time 15.
 2. The manager sends the job on that report. The restart period ends at
    the channel's next epoch, which is at least one block later because TRK
-   rejects a code rate that would make a period shorter than a block. The
+   rejects a code rate that would make a period shorter than a block, and
+   the loops never write one. The
    job register drains at one job a clock and the sync is always ready, so
    the job is in the job table before the prompt of the restart period
    arrives. The generation check keeps the job from counting the prompt of
