@@ -697,8 +697,9 @@ endclass
 // put a second epoch on the block's last sample. The first part runs a 64-chip code at 16
 // samples a chip. The second re-tasks every channel to a 128-chip code at 8 samples a chip, and
 // every fourth channel takes a Doppler that starts its rate below the limit through the carrier
-// ratio. The model checks every DUMP, UPDATE and ACK bit for bit, and the test checks the limit
-// and the one dump a block on the records and that both sides of the limit were reached.
+// ratio. The model checks every DUMP, UPDATE and ACK bit for bit. The test checks on the records
+// that no word exceeds the limit and no channel dumps twice in a block, and that the run reached
+// both sides of the limit.
 class ppy_tb_test_trk_rate_limit extends ppy_tb_test;
   localparam int DescShort = 0;
   localparam int DescLong = 1;
@@ -729,7 +730,7 @@ class ppy_tb_test_trk_rate_limit extends ppy_tb_test;
     return channel % 4 == 3;
   endfunction
 
-  task automatic descriptor(int index, int spc, bit [31:0] chip_rate, bit [31:0] ratio);
+  task automatic set_descriptor(int index, int spc, bit [31:0] chip_rate, bit [31:0] ratio);
     env.descriptor_spc[index] = spc;
     env.write_reg(16'(desc_addr(index, 0)), 32'(spc));
     env.write_reg(16'(desc_addr(index, 1)), chip_rate);
@@ -745,13 +746,13 @@ class ppy_tb_test_trk_rate_limit extends ppy_tb_test;
     bit [31:0] args[6];
     bit [511:0] ack;
     longint unsigned blocks = env.fe.core_time / 1024;
-    longint unsigned reference = 1024 * (blocks > 0 ? blocks - 1 : 0);
+    longint unsigned reference_time = 1024 * (blocks > 0 ? blocks - 1 : 0);
     args = '{default: 0};
     args[0] = {8'd0, 8'(slot), 4'd0, 1'b0, 3'(descriptor), 2'd0, 6'(channel)};
     args[1] = {3'd0, 5'(d2), 3'd0, 5'(d1), 2'd0, 14'(length)};
     args[2] = {14'd0, 18'((1 << 18) / spc - 1)};
     args[3] = doppler;
-    args[4] = reference[31:0];
+    args[4] = reference_time[31:0];
     args[5] = common_word5(1, 0, 0, DllBw);
     env.command(OP_TRK, args, expect_status, ack, $sformatf(
                 "TRK channel %0d, %0d chips at %0d samples a chip, Doppler word %0d", channel,
@@ -782,8 +783,8 @@ class ppy_tb_test_trk_rate_limit extends ppy_tb_test;
     longint unsigned unused;
 
     env.set_ctrl(0, 1);
-    descriptor(DescShort, ShortSpc, 32'(ShortLength) << 22, 0);
-    descriptor(DescLong, LongSpc, 32'(LongLength) << 22, long_ratio);
+    set_descriptor(DescShort, ShortSpc, 32'(ShortLength) << 22, 0);
+    set_descriptor(DescLong, LongSpc, 32'(LongLength) << 22, long_ratio);
     random_code(short_code, ShortLength);
     random_code(long_code, LongLength);
     env.load_code(SlotShort, short_code);
