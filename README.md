@@ -172,7 +172,7 @@ Units on their own:
 | unit | size | worst setup slack | cells | make target |
 | --- | --- | --- | --- | --- |
 | ppy_correlator | 8 channels | +921.2 ps | 35,634 | `make synth-unit UNIT=ppy_correlator UNIT_CHANNELS=8 UNIT_LANES=64` |
-| ppy_loops | 8 channels | +536.1 ps | 38,965 | `make synth-unit UNIT=ppy_loops UNIT_CHANNELS=8 UNIT_LANES=64` |
+| ppy_loops | 8 channels | +662.3 ps | 39,050 | `make synth-unit UNIT=ppy_loops UNIT_CHANNELS=8 UNIT_LANES=64` |
 | ppy_loops | 48 channels | +643.9 ps | 39,024 | `make synth-unit UNIT=ppy_loops` |
 | ppy_host | 8 channels | +923.2 ps | 22,933 | `make synth-unit UNIT=ppy_host UNIT_CHANNELS=8 UNIT_LANES=64` |
 | ppy_chan_mgr | 8 channels | +432.3 ps | 27,661 | `make synth-unit UNIT=ppy_chan_mgr UNIT_CHANNELS=8 UNIT_LANES=64` |
@@ -384,16 +384,12 @@ the previous release's RTL and run outside CI.
 - A handoff correction of more than one code period cannot occur, because
   TRK rejects a code rate above len × 2²² with `BAD_RATE`, which limits the
   correction to about 3% of a period.
-- TRK admits a code rate of at most len × 2²², so that a code period lasts
-  at least one block, but the loops limit the code rate word they write
-  only to 1 to 2³¹ - 1. A channel started exactly at the limit (for
-  example 256 chips at 4 samples a chip with a rate word of 2³⁰, as some
-  random seeds use) can be driven by its DLL just above it, and its period
-  then falls below 1,024 samples, so two code epochs can fall in one block,
-  which the correlator does not handle (its checker's
-  `a_one_epoch_per_block` fires). No run has shown it, and real codes last
-  many blocks. Either the written word must be limited to len × 2²² or the
-  correlator must take two epochs in a block.
+- The code rate state of the loops wraps modulo 2⁶⁴ like the rest of the
+  filter state. A channel whose code rate word sits within the DLL's reach
+  of 2³¹ - 1 (about two input samples a chip, which TRK admits) can be
+  pushed past it, and the word written then falls to 1. The loops' own
+  limit of len × 2²² keeps every code shorter than 512 chips clear of this,
+  and no test drives a longer code there.
 - The search replica steps at most two chips a snapshot sample, and the
   ACQ checks put no limit on the replica rate. A descriptor and Doppler
   range that give more than two chips a sample (for example spc 1, 63 input
