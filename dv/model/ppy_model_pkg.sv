@@ -3009,7 +3009,7 @@ unchecked until the next TRK or STOP", index, cmd.id, cmd.opcode));
       cmd.opcode = opcode & 8'hFF;
       cmd.args = args;
       cmd.push_time = store.num_samples;
-      desc = args[0][10:8];
+      desc = opcode == OP_ACQ ? args[0][18:16] : args[0][10:8];
       cmd.desc_cfg = desc_cfg[desc];
       cmd.desc_chip_rate = desc_chip_rate[desc];
       cmd.desc_if = desc_if[desc];
@@ -3185,16 +3185,19 @@ unchecked until the next TRK or STOP", index, cmd.id, cmd.opcode));
           longint unsigned window_len = cmd.args[5][29:16];
           longint unsigned slot = cmd.args[0][27:20];
           bit window = cmd.args[4][10];
-          if (samples_per_chip == 0 || spc_code == 3 || samples_per_chip % spc != 0)
-            allowed.push_back(spc_code == 3 ? ACK_BAD_SEARCH : ACK_BAD_DESCRIPTOR);
+          if (spc_code == 3 || fold_code == 3) allowed.push_back(ACK_BAD_SEARCH);
+          else if (samples_per_chip == 0 || samples_per_chip % spc != 0)
+            allowed.push_back(ACK_BAD_DESCRIPTOR);
           else if (len == 0 || slot * PRIMARY_SLOT_CHIPS + len > PRIMARY_BITS)
             allowed.push_back(ACK_BAD_CODE);
-          else if (fold_code == 3 || len % fold != 0 || bin_count == 0 || nnc == 0 ||
+          else if (len % fold != 0 || bin_count == 0 || nnc == 0 ||
                    (cmd.args[4][8] && spc != 4) ||
                    (window && (window_start >= len || window_len == 0 || window_len > len / fold)))
             allowed.push_back(ACK_BAD_SEARCH);
           else if (tcoh == 0 || tcoh * len * spc < num_lanes + 64) allowed.push_back(ACK_BAD_TCOH);
           else if (tcoh * len * spc * nnc > MAX_SNAP_SAMPLES) allowed.push_back(ACK_BAD_SEARCH);
+          else if (!acq_rates_ok(cmd, samples_per_chip / spc, spc, bin_count))
+            allowed.push_back(ACK_BAD_RATE);
           else begin
             allowed.push_back(ACK_OK);
             allowed.push_back(ACK_BUSY);
@@ -3206,6 +3209,22 @@ unchecked until the next TRK or STOP", index, cmd.id, cmd.opcode));
         OP_ABORT: allowed.push_back(ACK_OK);
         default:  allowed.push_back(ACK_BAD_OPCODE);
       endcase
+    endfunction
+
+    // Every bin's Doppler word within s32, computed without wrapping, and its replica rate
+    // 2^32 / spc + D x ((dop x ratio) >>> 32) within 0 to 2^33 - 1
+    static function bit acq_rates_ok(ppy_model_cmd cmd, longint unsigned decimation,
+                                     longint unsigned spc, longint unsigned bin_count);
+      for (longint unsigned bin = 0; bin < bin_count; bin++) begin
+        longint doppler = longint'(signed'(cmd.args[2])) +
+            longint'(bin) * longint'(signed'(cmd.args[3]));
+        longint rate;
+        if (doppler < -(64'sd1 <<< 31) || doppler > (64'sd1 <<< 31) - 1) return 1'b0;
+        rate = (64'sd1 <<< 32) / longint'(spc) +
+            longint'(decimation) * ((doppler * longint'({32'd0, cmd.desc_ratio})) >>> 32);
+        if (rate < 0 || rate > (64'sd1 <<< 33) - 1) return 1'b0;
+      end
+      return 1'b1;
     endfunction
 
     static function bit bandwidth_too_high(int unsigned arg5, longint unsigned tcoh_samples);

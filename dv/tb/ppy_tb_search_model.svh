@@ -114,7 +114,18 @@ class ppy_tb_acq_config;
       return ACK_BAD_SEARCH;
     if (tcoh == 0 || coherent_samples() < longint'(num_lanes) + 64) return ACK_BAD_TCOH;
     if (snapshot_samples() > MAX_SNAP_SAMPLES) return ACK_BAD_SEARCH;
+    for (int unsigned bin = 0; bin < bin_count; bin++) if (!bin_rate_ok(bin)) return ACK_BAD_RATE;
     return ACK_OK;
+  endfunction
+
+  // Doppler word first + b x step without wrapping, and the replica rate of the Replica formula
+  function bit bin_rate_ok(int unsigned bin);
+    longint doppler = longint'(signed'(first_doppler)) + longint'(bin) * longint'(signed'(step));
+    longint rate;
+    if (doppler < -(64'sd1 <<< 31) || doppler > (64'sd1 <<< 31) - 1) return 0;
+    rate = (64'sd1 <<< 32) / longint'(spc()) +
+        longint'(decimation()) * ((doppler * longint'({32'd0, ratio})) >>> 32);
+    return rate >= 0 && rate <= (64'sd1 <<< 33) - 1;
   endfunction
 
   function string describe();
@@ -315,8 +326,8 @@ class ppy_tb_search_model;
       values[j] = sum;
       phases[j] = position;
       position += rate;
-      if (position >= span) position -= span;
-      else if (position < 0) position += span;
+      while (position >= span) position -= span;
+      while (position < 0) position += span;
     end
   endfunction
 

@@ -2285,6 +2285,247 @@ class ppy_tb_test_acq_fold_window extends ppy_tb_acq_noise_search;
   endtask
 endclass
 
+// Searches on both sides of the replica rate limits (0 to 2^33 - 1) and of the signed Doppler
+// range, on a code of NL + 64 chips in receiver noise. Accepted ACQs are checked against the
+// model, and a refused one must leave the snapshot, the result table and the queue as they were.
+//
+// The steep descriptors have the largest carrier ratio, 0xFFFF_FFFF, so (dop x ratio) >>> 32 is
+// dop - 1 for a positive dop and dop itself for a negative one. At s = 1 and 4 samples a chip
+// (D = 4) that gives R = 2^32 + 4 (dop - 1) above 0 and 2^32 + 4 dop below it:
+//   0x4000_0000 gives 2^33 - 4 and 0x4000_0001 gives 2^33,
+//   0xC000_0000 gives 0 and 0xBFFF_FFFF gives -4.
+// With 3 samples a chip (D = 3) 0x5555_5556 gives 2^32 + 3 x 0x5555_5555 = 2^33 - 1, the only
+// way to reach it, because 2^32 - 1 has no factor 2. With 6 samples a chip at s = 2 (D = 3),
+// R = 2^31 + 3 dop below 0, so 0xD555_5555 (-715,827,883) gives -1 and 0xD555_5556 gives 2.
+class ppy_tb_test_acq_rate_limit extends ppy_tb_acq_noise_search;
+  localparam int DescSteep = 0;
+  localparam int DescThree = 1;
+  localparam int DescSix = 2;
+  localparam bit [31:0] SteepRatio = 32'hFFFF_FFFF;
+  localparam int BlockClocks = 10_240;
+
+  int code_slot;
+  int code_length;
+
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 2_000_000;
+  endfunction
+
+  task automatic body();
+    int first_id, reuse_id, id;
+    int refused_tag;
+    int status;
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    code_length = env.num_lanes + 64;
+    setup_noise_search();
+    set_steep_descriptor(DescSteep, 4);
+    set_steep_descriptor(DescThree, 3);
+    set_steep_descriptor(DescSix, 6);
+    load_random_code(code_length, code_slot);
+
+    // The case as found, about 2.12 chips a sample
+    rate_case(DescSteep, 0, 0, 32'h4800_0000, 0, 1, 0, ACK_BAD_RATE, "2.12 chips a sample", id);
+
+    // About 1.94 chips a sample at fold 1, then a refused fresh ACQ ahead of a reuse
+    rate_case(DescSteep, 0, 0, 32'h3C00_0000, 0, 1, 0, ACK_OK, "1.94 chips a sample, fold 1",
+              first_id);
+    refused_tag = next_tag;
+    rate_case(DescSteep, 0, 0, 32'h7C00_0000, 0, 1, 0, ACK_BAD_RATE,
+              "2.94 chips a sample, fold 1", id);
+    rate_case(DescSteep, 0, 2, 32'h7C00_0000, 0, 1, 1, ACK_BAD_RATE,
+              "2.94 chips a sample, fold 4, reuse", id);
+    rate_case(DescSteep, 0, 1, 32'h3C00_0000, 0, 1, 1, ACK_OK,
+              "1.94 chips a sample, fold 2, reuse", reuse_id);
+    same_snapshot(first_id, reuse_id, "reuse after the refused 2.94 chips a sample");
+    trk_from_acq_args(args, 0, DescSteep, refused_tag, 0, 1, 2, 1, 120, 0, 40);
+    status = handoff_status(args);
+    if (status != ACK_TAG_NOT_FOUND)
+      $error("TRK from the refused tag %0d: the model gives %s, TAG_NOT_FOUND expected",
+             refused_tag, status_name(status));
+    env.command(OP_TRK, args, ACK_TAG_NOT_FOUND, ack, "TRK from the tag of a refused ACQ");
+
+    // Lower limit
+    rate_case(DescSteep, 0, 0, 32'hC400_0000, 0, 1, 1, ACK_OK, "0.06 chips a sample", id);
+    rate_case(DescSteep, 0, 0, 32'hC000_0000, 0, 1, 1, ACK_OK, "R exactly 0", id);
+    rate_case(DescSteep, 0, 0, 32'hBFFF_FFFF, 0, 1, 1, ACK_BAD_RATE, "R = -4", id);
+    rate_case(DescSteep, 0, 0, 32'h8000_0000, 0, 1, 0, ACK_BAD_RATE, "R = -2^32", id);
+
+    // Upper limit at D = 4, exact 2^33 refused
+    rate_case(DescSteep, 0, 0, 32'h4000_0001, 0, 1, 1, ACK_BAD_RATE, "R exactly 2^33", id);
+
+    // Negative steps, where the first bin has the highest rate
+    rate_case(DescSteep, 0, 0, 32'h4000_0000, 32'hFF00_0000, 3, 1, ACK_OK,
+              "3 bins down from 2^33 - 4", id);
+    rate_case(DescSteep, 0, 0, 32'h4000_0001, 32'hFF00_0000, 3, 1, ACK_BAD_RATE,
+              "3 bins down from 2^33", id);
+    rate_case(DescSteep, 0, 0, 32'hC200_0000, 32'hFF00_0000, 3, 1, ACK_OK,
+              "3 bins down to R = 0", id);
+    rate_case(DescSteep, 0, 0, 32'hC200_0000, 32'hFF00_0000, 4, 1, ACK_BAD_RATE,
+              "4 bins down to R < 0", id);
+
+    // Only the last bin out of range: 0x3C00_0000 + 4 x 0x0100_0001 = 0x4000_0004 gives
+    // 2^33 + 12, bin 3 at 0x3F00_0003 is inside
+    rate_case(DescSteep, 0, 0, 32'h3C00_0000, 32'h0100_0001, 5, 1, ACK_BAD_RATE,
+              "5 bins, the last at 2^33 + 12", id);
+    rate_case(DescSteep, 0, 0, 32'h3C00_0000, 32'h0100_0001, 4, 1, ACK_OK,
+              "4 bins below the limit", id);
+
+    // The aided descriptor's ratio of 1 / 1,540 keeps R near 2^32 at any Doppler word, so
+    // only the signed range of dop decides here
+    rate_case(DescAided, 0, 0, 32'h7FFF_FFFE, 32'd1, 3, 1, ACK_BAD_RATE,
+              "Doppler 2^31 - 2 up to 2^31", id);
+    rate_case(DescAided, 0, 0, 32'h7FFF_FFFE, 32'd1, 2, 1, ACK_OK,
+              "Doppler 2^31 - 2 up to 2^31 - 1", id);
+    rate_case(DescAided, 0, 0, 32'h8000_0001, 32'hFFFF_FFFF, 3, 1, ACK_BAD_RATE,
+              "Doppler -2^31 + 1 down to -2^31 - 1", id);
+    rate_case(DescAided, 0, 0, 32'h8000_0001, 32'hFFFF_FFFF, 2, 1, ACK_OK,
+              "Doppler -2^31 + 1 down to -2^31", id);
+
+    queue_after_refusals();
+
+    // 2^33 - 1 exactly at D = 3
+    set_snapshot_threshold(3);
+    rate_case(DescThree, 0, 0, 32'h5555_5556, 0, 1, 0, ACK_OK, "R exactly 2^33 - 1", id);
+    rate_case(DescThree, 0, 2, 32'h5555_5556, 0, 1, 1, ACK_OK, "R exactly 2^33 - 1, fold 4",
+              id);
+    rate_case(DescThree, 0, 0, 32'h5555_5557, 0, 1, 1, ACK_BAD_RATE, "R = 2^33 + 2", id);
+
+    // s = 2 at D = 3 around R = 0
+    rate_case(DescSix, 1, 0, 32'hD555_5555, 0, 1, 0, ACK_BAD_RATE, "spc 2, R exactly -1", id);
+    rate_case(DescSix, 1, 0, 32'hD555_5556, 0, 1, 0, ACK_OK, "spc 2, R = 2", id);
+
+    // Fold 4 at 1.94 chips a sample with every channel tracking, over enough bins that the
+    // passes outlast a block. At fold 4 a bin is one pass of len samples, and the last bin
+    // stays below 0x3F00_0000.
+    set_snapshot_threshold(4);
+    track_every_channel();
+    rate_case(DescSteep, 0, 2, 32'h3C00_0000, 32'h0008_0000,
+              (BlockClocks + code_length - 1) / code_length, 0, ACK_OK,
+              "1.94 chips a sample, fold 4, every channel tracking", id);
+  endtask
+
+  task automatic set_steep_descriptor(int index, int samples_per_chip);
+    env.write_reg(16'(desc_addr(index, 0)), {22'd0, 2'(MOD_BPSK), 2'd0, 6'(samples_per_chip)});
+    env.write_reg(16'(desc_addr(index, 1)), 32'((64'd1 << 32) / samples_per_chip));
+    env.write_reg(16'(desc_addr(index, 2)), hz_to_word(0.7e6));
+    env.write_reg(16'(desc_addr(index, 3)), SteepRatio);
+    env.write_reg(16'(desc_addr(index, 4)), 32'd0);
+  endtask
+
+  // ACQ of the test code over tcoh 1 and nnc 1, whose status the model must agree with
+  function void rate_args(output bit [31:0] args[6], input int descriptor, int spc_code,
+                          int fold_code, bit [31:0] first, bit [31:0] step, int bin_count,
+                          bit reuse, int expected, string what);
+    ppy_tb_acq_config cfg = new();
+    int status;
+    acq_args(args, next_tag++, descriptor, code_slot, spc_code, fold_code, code_length, 1, 1,
+             first, step, bin_count, 0, reuse);
+    cfg.decode(args);
+    cfg.take_descriptor(env.model);
+    status = cfg.check_status(env.num_lanes);
+    if (status != expected)
+      $error("%s: the model gives %s, %s expected", what, status_name(status),
+             status_name(expected));
+  endfunction
+
+  task automatic rate_case(int descriptor, int spc_code, int fold_code, bit [31:0] first,
+                           bit [31:0] step, int bin_count, bit reuse, int expected, string what,
+                           output int id);
+    bit [31:0] args[6];
+    rate_args(args, descriptor, spc_code, fold_code, first, step, bin_count, reuse, expected,
+              what);
+    acq(args, expected, what, id);
+    if (id < 0 || expected != ACK_OK || !launches[id].acked ||
+        env.ack_status(launches[id].ack) != ACK_OK)
+      return;
+    wait_acq_record(id, what);
+    if (launches[id].have_record && launches[id].result == null)
+      $error("%s: REC_ACQ with flags %h was not checked against the model", what,
+             record_flags(launches[id].record));
+  endtask
+
+  // A reuse must search the snapshot of the capture named, not one that a refused ACQ took
+  function void same_snapshot(int capture_id, int reuse_id, string what);
+    if (capture_id < 0 || reuse_id < 0 || !launches[capture_id].have_record ||
+        !launches[reuse_id].have_record)
+      return;
+    if (record_time(launches[reuse_id].record) != record_time(launches[capture_id].record))
+      $error("%s: S0 %0d, the last accepted capture started at %0d", what,
+             record_time(launches[reuse_id].record), record_time(launches[capture_id].record));
+  endfunction
+
+  // Refused ACQs take no queue entry. Behind a search of about 16,000 clocks of passes come
+  // four refused ACQs and then four reuses, which fill the queue of four exactly.
+  task automatic queue_after_refusals();
+    bit [31:0] args[6];
+    int running_id;
+    int refused_ids[4];
+    int queued_ids[4];
+    bit [31:0] queued_dopplers[4] = '{
+        32'h3C00_0000, 32'h3C00_0000, 32'h3C00_0000, 32'hC400_0000
+    };
+    int queued_folds[4] = '{0, 1, 2, 0};
+    int long_bins = (16384 + 2 * code_length - 1) / (2 * code_length);
+    longint unsigned push_start = env.cycle;
+    acq_args(args, next_tag++, DescAided, code_slot, 0, 0, code_length, 1, 1, FirstDoppler,
+             DopplerStep, long_bins);
+    push_acq(args, running_id);
+    rate_args(args, DescSteep, 0, 0, 32'h4800_0000, 0, 1, 0, ACK_BAD_RATE, "queue: 2.12");
+    push_acq(args, refused_ids[0]);
+    rate_args(args, DescSteep, 0, 2, 32'h7C00_0000, 0, 1, 1, ACK_BAD_RATE,
+              "queue: 2.94 fold 4");
+    push_acq(args, refused_ids[1]);
+    rate_args(args, DescAided, 0, 0, 32'h7FFF_FFFE, 32'd1, 3, 1, ACK_BAD_RATE,
+              "queue: Doppler to 2^31");
+    push_acq(args, refused_ids[2]);
+    rate_args(args, DescSteep, 0, 0, 32'h3C00_0000, 32'h0100_0001, 5, 0, ACK_BAD_RATE,
+              "queue: last bin out");
+    push_acq(args, refused_ids[3]);
+    foreach (queued_ids[q]) begin
+      rate_args(args, DescSteep, 0, queued_folds[q], queued_dopplers[q], 0, 1, 1, ACK_OK,
+                $sformatf("queue: reuse %0d", q));
+      push_acq(args, queued_ids[q]);
+    end
+    $display("search: nine ACQs pushed in %0d core clocks", env.cycle - push_start);
+    if (running_id >= 0 && launches[running_id].have_record)
+      $error("queue: the running search ended before the last push, so the queue was not full");
+
+    wait_acq_ack(running_id, ACK_OK, "queue: running search");
+    foreach (refused_ids[q])
+    wait_acq_ack(refused_ids[q], ACK_BAD_RATE, $sformatf("queue: refused %0d", q));
+    foreach (queued_ids[q]) wait_acq_ack(queued_ids[q], ACK_OK, $sformatf("queue: reuse %0d", q));
+    foreach (queued_ids[q])
+    if (queued_ids[q] >= 0 && launches[queued_ids[q]].acked &&
+        env.ack_status(launches[queued_ids[q]].ack) == ACK_OK) begin
+      wait_acq_record(queued_ids[q], $sformatf("queue: reuse %0d", q));
+      same_snapshot(running_id, queued_ids[q], $sformatf("queue: reuse %0d", q));
+    end
+  endtask
+
+  // One signal on a 1,023-chip code, tracked by every channel
+  task automatic track_every_channel();
+    bit code[];
+    ppy_tb_signal signal;
+    longint unsigned start;
+    random_code(code, 1023);
+    env.load_code(TrackSlot, code);
+    signal = short_signal(code, env.fe.core_time + 64'(rng.below(4092)),
+                          real'(rng.range(-900, 900)));
+    env.fe.signals.push_back(signal);
+    for (int c = 0; c < env.num_channels; c++)
+      env.track(c, DescFixed, signal, TrackSlot, 2, 4, 1, 120, 0, 8, start);
+    for (int c = 0; c < env.num_channels; c++) begin
+      wait_dumps(c, 1, 200_000);
+      if (!env.dumps.exists(c)) $error("channel %0d: no dump before the search", c);
+    end
+  endtask
+endclass
+
 // Returns the search test of that name, or null when there is none
 function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
   ppy_tb_test_acq_bpsk acq_bpsk;
@@ -2303,6 +2544,7 @@ function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
   ppy_tb_test_acq_fold_min_interval acq_fold_min_interval;
   ppy_tb_test_acq_partial_word acq_partial_word;
   ppy_tb_test_acq_fold_window acq_fold_window;
+  ppy_tb_test_acq_rate_limit acq_rate_limit;
   ppy_tb_test sync_test;
   case (name)
     "acq_bpsk": begin
@@ -2384,6 +2626,10 @@ function automatic ppy_tb_test make_search_test(string name, ppy_tb_env env);
     "acq_fold_window_cross": begin
       acq_fold_window = new(env, 1);
       return acq_fold_window;
+    end
+    "acq_rate_limit": begin
+      acq_rate_limit = new(env);
+      return acq_rate_limit;
     end
     default: begin
       sync_test = make_sync_test(name, env);
