@@ -2294,8 +2294,8 @@ endclass
 // (D = 4) that gives R = 2^32 + 4 (dop - 1) above 0 and 2^32 + 4 dop below it:
 //   0x4000_0000 gives 2^33 - 4 and 0x4000_0001 gives 2^33,
 //   0xC000_0000 gives 0 and 0xBFFF_FFFF gives -4.
-// With 3 samples a chip (D = 3) 0x5555_5556 gives 2^32 + 3 x 0x5555_5555 = 2^33 - 1, the only
-// way to reach it, because 2^32 - 1 has no factor 2. With 6 samples a chip at s = 2 (D = 3),
+// At s = 1, R = 2^33 - 1 needs D x ((dop x ratio) >>> 32) = 2^32 - 1, so D must be odd. With 3
+// samples a chip (D = 3) 0x5555_5556 gives 2^32 + 3 x 0x5555_5555. With 6 samples a chip at s = 2 (D = 3),
 // R = 2^31 + 3 dop below 0, so 0xD555_5555 (-715,827,883) gives -1 and 0xD555_5556 gives 2.
 class ppy_tb_test_acq_rate_limit extends ppy_tb_acq_noise_search;
   localparam int DescSteep = 0;
