@@ -35,9 +35,29 @@ module ppy_search_checker
     input logic    post_mul_start,
     // Only the bank and first-interval bits of the tag are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [2:0] unload_tag
+    input logic [2:0] unload_tag,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Rates handed to the replica streams and the peak scanner
+    input logic    preload_fresh,
+    input logic [RATE_W-1:0] preload_rate,
+    input logic [RATE_W-1:0] post_rate[NUM_STREAMS],
+    input logic    post_refine,
+    input logic [1:0] fold_log,
+    input logic    bank_done,
+    input logic [RATE_W-1:0] scan_rate,
+    // Chip carries as they are formed: each sub-stream of both replica
+    // units (unit u, sub-stream m at bits 8u + 2m), and the peak scanner's
+    input logic [1:0] replica_step,
+    input logic [1:0] replica_settle,
+    input logic [MAX_FOLD-1:0] replica_used,
+    input logic [4*MAX_FOLD-1:0] replica_carries,
+    input logic    scan_cell_valid,
+    input logic    scan_new_bin,
+    input logic [1:0] scan_next_carry,
+    input logic [1:0] scan_start_carry
 );
+
+  localparam int RATE_LIMIT_BIT = 33;
 
   default clocking cb @(posedge core_clk);
   endclocking
@@ -92,6 +112,37 @@ module ppy_search_checker
   multiplier_apart :
   assert property (!(sequencer_mul_start && post_mul_start));
 
+  // Every rate lies in 0 to 2^33 - 1, which the ACQ rate check ensures, so
+  // a stream moves forward by less than two chips a sample. The rates are
+  // 34 bits wide, so that is the top bit clear. Main passes load every
+  // sub-stream with the bin's rate, a post-pass loads each stream with its
+  // own, and only the streams it uses matter.
+  main_rate_in_range :
+  assert property (preload_fresh && !post_active |-> !preload_rate[RATE_LIMIT_BIT]);
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_post_rate
+    post_rate_in_range :
+    assert property (preload_fresh && post_active && (post_refine || stream < (1 << fold_log)) |->
+        !post_rate[stream][RATE_LIMIT_BIT]);
+  end
+  scan_rate_in_range :
+  assert property (bank_done && !post_active |-> !scan_rate[RATE_LIMIT_BIT]);
+
+  // A step moves at most two chips: every carry that a used sub-stream
+  // forms, in the clock after a fresh load or in a step, and every carry
+  // that the scanner forms for its next cell or the start of a bin, is 0, 1
+  // or 2.
+  for (genvar unit = 0; unit < 2; unit++) begin : g_replica_carry
+    for (genvar sub = 0; sub < MAX_FOLD; sub++) begin : g_sub
+      replica_carry_at_most_two :
+      assert property ((replica_settle[unit] || replica_step[unit]) && replica_used[sub] |->
+          replica_carries[2*(MAX_FOLD*unit+sub)+:2] != 2'd3);
+    end
+  end
+  scan_carry_at_most_two :
+  assert property (scan_cell_valid |-> scan_next_carry != 2'd3);
+  scan_start_carry_at_most_two :
+  assert property (bank_done && !post_active && scan_new_bin |-> scan_start_carry != 2'd3);
+
   // Refinement cells are read only once the lane array is idle
   cells_after_passes :
   assert property (cell_read |-> post_active && !peaks_read && !replay_valid && !unload_valid);
@@ -100,4 +151,23 @@ endmodule
 
 // verilator lint_on SYNCASYNCNET
 
-bind ppy_search ppy_search_checker u_checker (.*);
+bind ppy_search ppy_search_checker u_checker (
+    .*,
+    .fold_log        (job.fields.fold_log),
+    .replica_step    (u_replica.unit_step),
+    .replica_settle  (u_replica.settle_q),
+    .replica_used    (u_replica.sub_used),
+    .replica_carries ({
+      u_replica.g_unit[1].g_sub[3].next_ahead[CODE_FRAC_W+:2],
+      u_replica.g_unit[1].g_sub[2].next_ahead[CODE_FRAC_W+:2],
+      u_replica.g_unit[1].g_sub[1].next_ahead[CODE_FRAC_W+:2],
+      u_replica.g_unit[1].g_sub[0].next_ahead[CODE_FRAC_W+:2],
+      u_replica.g_unit[0].g_sub[3].next_ahead[CODE_FRAC_W+:2],
+      u_replica.g_unit[0].g_sub[2].next_ahead[CODE_FRAC_W+:2],
+      u_replica.g_unit[0].g_sub[1].next_ahead[CODE_FRAC_W+:2],
+      u_replica.g_unit[0].g_sub[0].next_ahead[CODE_FRAC_W+:2]
+    }),
+    .scan_cell_valid (u_peaks.cell_valid),
+    .scan_next_carry (u_peaks.next_ahead[CODE_FRAC_W+:2]),
+    .scan_start_carry(u_peaks.start_ahead[CODE_FRAC_W+:2])
+);

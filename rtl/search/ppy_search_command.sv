@@ -1,8 +1,11 @@
 // ACQ and ABORT intake for the search
 //
-// Commands pass a two-stage field check, one at a time. An accepted ACQ waits
-// in a queue of four until the sequencer takes it, and an ABORT drains the
-// queue with one ABORTED acknowledgment per entry. Every acknowledgment goes
+// Commands are checked one at a time. A first stage makes the field checks.
+// An ABORT acts after a second, and an ACQ is decided once a serial
+// multiply-add has formed its coherent interval, its snapshot size and the
+// replica rates of its first and last bins. An accepted ACQ waits in a
+// queue of four until the sequencer takes it, and an ABORT drains the queue
+// with one ABORTED acknowledgment per entry. Every acknowledgment goes
 // through one FIFO, so the order the host sees is the order they were decided.
 module ppy_search_command
   import ppy_pkg::*;
@@ -38,8 +41,25 @@ module ppy_search_command
 );
 
   localparam int MIN_COHERENT = NUM_LANES + 64;
+  // The accumulator of the ACQ check holds T, N, the last bin's Doppler
+  // word, the products of a Doppler word and the ratio shifted right by 24
+  // and the rates exactly, each below 2^39 in magnitude
+  localparam int CHECK_ACC_W = FREQ_W + BIN_W;
+  // Clocks of the ACQ check after the one it is taken in: T, N, the last
+  // bin's Doppler word, four bytes of the first bin's product, its rate,
+  // four bytes of the last bin's product, its rate, then the decision
+  localparam int STEP_W = 4;
+  localparam logic [STEP_W-1:0] STEP_COHERENT = 4'd1;
+  localparam logic [STEP_W-1:0] STEP_SNAPSHOT = 4'd2;
+  localparam logic [STEP_W-1:0] STEP_LAST_DOPPLER = 4'd3;
+  localparam logic [STEP_W-1:0] STEP_FIRST_BYTE0 = 4'd4;
+  localparam logic [STEP_W-1:0] STEP_FIRST_RATE = 4'd8;
+  localparam logic [STEP_W-1:0] STEP_LAST_BYTE0 = 4'd9;
+  localparam logic [STEP_W-1:0] STEP_LAST_RATE = 4'd13;
+  localparam logic [STEP_W-1:0] STEP_DECIDE = 4'd14;
 
   typedef struct packed {
+    logic                          is_acq;
     logic                          is_abort;
     ack_status_e                   status;
     acq_fields_t                   fields;
@@ -52,11 +72,24 @@ module ppy_search_command
   logic check1_valid_q;
   logic check2_valid_q;
   check_t check_q;
-  logic [21:0] check_tcoh_len_q;
   acq_fields_t fields_in;
   ack_status_e status1;
   ack_status_e status2;
   logic [SHIFT_W-1:0] power_shift2;
+
+  // ACQ check
+  logic take;
+  logic take_acq;
+  logic [BIN_W-1:0] check_bins_less_q;
+  logic [STEP_W-1:0] step_q;
+  logic acq_check;
+  logic decide;
+  logic rate_bad_q;
+  logic [FREQ_W-1:0] last_doppler_q;
+  logic signed [CHECK_ACC_W-1:0] acc_q;
+  logic signed [CHECK_ACC_W-1:0] acc_next;
+  logic doppler_out;
+  logic rate_out;
 
   // The fields an acknowledgment of the search can set
   typedef struct packed {
@@ -143,41 +176,120 @@ module ppy_search_command
     else status1 = ACK_OK;
   end
 
+  assign take = host_search_cmd_valid && search_host_cmd_ready;
+  assign take_acq = take && host_search_cmd.opcode == OP_ACQ;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check1_valid_q <= 1'b0;
       check2_valid_q <= 1'b0;
     end else begin
-      check1_valid_q <= host_search_cmd_valid && search_host_cmd_ready;
+      check1_valid_q <= take;
       check2_valid_q <= check1_valid_q;
     end
   end
 
-  // One command is checked at a time, so both stages share one register
+  // One command is checked at a time, so all stages share one register
   always_ff @(posedge clk) begin
-    if (host_search_cmd_valid && search_host_cmd_ready) begin
+    if (take) begin
+      check_q.is_acq <= host_search_cmd.opcode == OP_ACQ;
       check_q.is_abort <= host_search_cmd.opcode == OP_ABORT;
       check_q.status <= (host_search_cmd.opcode == OP_ACQ) ? status1 :
           (host_search_cmd.opcode == OP_ABORT) ? ACK_OK : ACK_BAD_OPCODE;
       check_q.fields <= fields_in;
       check_q.decimation <= DECIMATION_W'(fields_in.desc.samples_per_chip >> fields_in.spc_log);
-      check_tcoh_len_q <= 22'(fields_in.tcoh) * 22'(fields_in.code_len);
       check_q.folded_phases <= PHASE_SAMPLES_W'((18'(fields_in.code_len) << fields_in.spc_log)
           >> fields_in.fold_log);
+      check_bins_less_q <= fields_in.bin_count - 1'b1;
     end
-
-    if (check1_valid_q) begin
-      check_q.coherent_samples <= COHERENT_SAMPLES_W'(check_tcoh_len_q) << check_q.fields.spc_log;
-      check_q.snap_samples <= 32'(24'(check_tcoh_len_q) << check_q.fields.spc_log) *
-          32'(check_q.fields.nnc);
-    end
+    // T and N from the ACQ check below
+    if (step_q == STEP_SNAPSHOT) check_q.coherent_samples <= acc_q[COHERENT_SAMPLES_W-1:0];
+    if (step_q == STEP_LAST_DOPPLER) check_q.snap_samples <= acc_q[31:0];
   end
 
-  // Second stage, coherent interval and snapshot size, then the queue
+  // ACQ check, one multiply-add a clock on the accumulator:
+  //   step 1       T = (len << log2 s) x tcoh
+  //   step 2       N = T x nnc
+  //   step 3       first + step x (bins - 1), the last bin's Doppler word
+  //   steps 4-7    first x ratio, a byte of the ratio a clock
+  //   step 8       2^32 / s + D x code Doppler, the first bin's rate
+  //   steps 9-12   last x ratio
+  //   step 13      the last bin's rate
+  //   step 14      the decision
+  // A product adds a byte of the ratio times the Doppler word to the sum so
+  // far shifted right by 8, so after the fourth byte the accumulator holds
+  // the product shifted right by 24, and the code Doppler (the product
+  // shifted right by 32) is its upper 32 bits. Each value is kept or tested
+  // in the clock after it is formed, the last rate in the clock of the
+  // decision.
+  assign acq_check = step_q != '0;
+  assign decide = step_q == STEP_DECIDE;
+
   always_comb begin
-    if (check_q.status != ACK_OK || check_q.is_abort) status2 = check_q.status;
+    logic [FREQ_W-1:0] word;
+    logic [BIN_W-1:0] factor;
+    logic signed [CHECK_ACC_W-1:0] addend;
+    logic [1:0] byte_index;
+    logic [FREQ_W-1:0] ratio;
+    ratio = check_q.fields.desc.carrier_ratio;
+    byte_index = 2'(step_q - ((step_q < STEP_LAST_BYTE0) ? STEP_FIRST_BYTE0 : STEP_LAST_BYTE0));
+    word = acc_q[8+:FREQ_W];
+    factor = BIN_W'(check_q.decimation);
+    addend = CHECK_ACC_W'(1) << (32 - 32'(check_q.fields.spc_log));
+    case (step_q)
+      STEP_COHERENT: begin
+        word = FREQ_W'(check_q.fields.code_len) << check_q.fields.spc_log;
+        factor = check_q.fields.tcoh;
+        addend = '0;
+      end
+      STEP_SNAPSHOT: begin
+        word = acc_q[FREQ_W-1:0];
+        factor = check_q.fields.nnc;
+        addend = '0;
+      end
+      STEP_LAST_DOPPLER: begin
+        word = check_q.fields.step_doppler;
+        factor = check_bins_less_q;
+        addend = CHECK_ACC_W'(signed'(check_q.fields.first_doppler));
+      end
+      STEP_FIRST_RATE, STEP_LAST_RATE: ;
+      default: begin
+        word = (step_q < STEP_LAST_BYTE0) ? check_q.fields.first_doppler : last_doppler_q;
+        factor = ratio[8*byte_index+:8];
+        if (step_q == STEP_FIRST_BYTE0 || step_q == STEP_LAST_BYTE0) addend = '0;
+        else addend = acc_q >>> 8;
+      end
+    endcase
+    acc_next = addend + signed'(word) * signed'({1'b0, factor});
+  end
+
+  // A Doppler word outside the signed 32-bit range, a rate outside 0 to 2^33 - 1
+  assign doppler_out = !(&acc_q[CHECK_ACC_W-1:FREQ_W-1] || !(|acc_q[CHECK_ACC_W-1:FREQ_W-1]));
+  assign rate_out = acc_q[CHECK_ACC_W-1:33] != '0;
+
+  always_ff @(posedge clk) begin
+    acc_q <= acc_next;
+    if (step_q == STEP_FIRST_BYTE0) begin
+      last_doppler_q <= acc_q[FREQ_W-1:0];
+      rate_bad_q <= doppler_out;
+    end
+    if (step_q == STEP_LAST_BYTE0) rate_bad_q <= rate_bad_q || rate_out;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) step_q <= '0;
+    else if (take_acq) step_q <= STEP_COHERENT;
+    else if (decide) step_q <= '0;
+    else if (acq_check) step_q <= step_q + 1'b1;
+  end
+
+  // Decision: an ABORT or an unknown opcode after the second stage, an ACQ
+  // after its rate check, with the checks in the order of the specification
+  always_comb begin
+    if (check_q.status != ACK_OK || !check_q.is_acq) status2 = check_q.status;
     else if (check_q.coherent_samples < COHERENT_SAMPLES_W'(MIN_COHERENT)) status2 = ACK_BAD_TCOH;
     else if (check_q.snap_samples > 32'(MAX_SNAP_SAMPLES)) status2 = ACK_BAD_SEARCH;
+    else if (rate_bad_q || rate_out) status2 = ACK_BAD_RATE;
     else if (queue_count_q == QUEUE_COUNT_W'(QUEUE_DEPTH)) status2 = ACK_BUSY;
     else status2 = ACK_OK;
   end
@@ -208,11 +320,13 @@ module ppy_search_command
   end
 
   assign abort_now = check2_valid_q && check_q.is_abort;
-  assign queue_push = check2_valid_q && !check_q.is_abort && status2 == ACK_OK;
+  assign queue_push = decide && status2 == ACK_OK;
 
-  // One command in the check pipeline at a time, and room for the most
+  // One command in the check at a time, and room for the most
   // acknowledgments one command can cause (an ABORT with a full queue). The
   // ready is a register, so it is formed from the next values of its terms.
+  // An ACQ keeps it low until its decision, so the next command can be taken
+  // in the clock after it.
   assign abort_drain_next = abort_now || (abort_drain_q && !(queue_count_q == '0 ||
       (queue_count_q == QUEUE_COUNT_W'(1) && queue_pop)));
   assign ack_count_next = ack_count_q + ACK_COUNT_W'(ack_push) - ACK_COUNT_W'(ack_pop);
@@ -221,8 +335,8 @@ module ppy_search_command
     if (!rst_n) begin
       search_host_cmd_ready <= 1'b1;
     end else begin
-      search_host_cmd_ready <= !(host_search_cmd_valid && search_host_cmd_ready) &&
-          !check1_valid_q && !abort_drain_next && ack_count_next <= ACK_COUNT_W'(1);
+      search_host_cmd_ready <= !take && !check1_valid_q && !(acq_check && !decide) &&
+          !abort_drain_next && ack_count_next <= ACK_COUNT_W'(1);
     end
   end
 
@@ -239,8 +353,11 @@ module ppy_search_command
   endfunction
 
   // The check result goes first, then the queue drain, then the sequencer.
-  // The sequencer holds its acknowledgment until it is taken.
-  assign check_ack = check2_valid_q && (status2 != ACK_OK || check_q.is_abort);
+  // The sequencer holds its acknowledgment until it is taken. The check
+  // result always finds room: the ready asked for at most one entry in use,
+  // and while an ACQ is checked the sequencer can add only the one
+  // acknowledgment of each ACQ that is running or queued, five at most.
+  assign check_ack = (check2_valid_q && !check_q.is_acq) || (decide && status2 != ACK_OK);
   assign drain_ack = abort_drain_q && queue_count_q != '0;
   assign sequencer_ack_taken = sequencer_ack && !check_ack && !drain_ack &&
       ack_count_q != ACK_COUNT_W'(ACK_FIFO_DEPTH);
@@ -333,7 +450,7 @@ module ppy_search_command
 
   // Queue
   assign job_start = sequencer_idle && queue_count_q != '0 && !abort_drain_q;
-  assign queue_pop = (drain_ack && !check2_valid_q) || job_start;
+  assign queue_pop = (drain_ack && !check_ack) || job_start;
   assign job_head = queue_head;
   assign queue_count = queue_count_q;
 

@@ -88,8 +88,6 @@ package ppy_search_pkg;
     logic [2:0] stream_log;
   } lane_split_t;
 
-  // Chip moved on by 0, 1 or 2 modulo len. Both sums and their wraps are
-  // formed side by side, so the step is one short add and a select.
   // Main-pass stream start, half a lane past the chip edge. A lane then
   // samples the code at the centre of each snapshot sample, so a code rate a
   // little off nominal cannot move the chip it picks by a whole lane.
@@ -97,6 +95,9 @@ package ppy_search_pkg;
     return CODE_FRAC_W'(33'h0_8000_0000 >> spc_log);
   endfunction
 
+  // Chip moved on by 0, 1 or 2 modulo len. Both sums and their wraps are
+  // formed side by side, so the step is one short add and a select. The ACQ
+  // rate check keeps every rate below 2^33, so a carry of 3 never comes.
   function automatic logic [CHIP_W-1:0] step_chip(logic [CHIP_W-1:0] chip, logic [1:0] increment,
                                                   logic [CHIP_W-1:0] len);
     logic [  CHIP_W:0] plus_one;
