@@ -17,7 +17,13 @@ COS = [16, 15, 14, 12, 10, 8, 5, 2, -2, -5, -8, -10, -12, -14, -15, -16,
        -16, -15, -14, -12, -10, -8, -5, -2, 2, 5, 8, 10, 12, 14, 15, 16]
 SIN = [COS[(i - 8) % 32] for i in range(32)]
 ACK = dict(OK=0x00, BAD_DESCRIPTOR=0x12, BAD_CODE=0x13, BAD_TCOH=0x14, BAD_STATE=0x18,
-           BUSY=0x1b, ABORTED=0x1e, CAPTURE_ERROR=0x1f, BAD_SEARCH=0x21)
+           BUSY=0x1b, BAD_RATE=0x1d, ABORTED=0x1e, CAPTURE_ERROR=0x1f, BAD_SEARCH=0x21)
+CHECK_STATUSES = ('BAD_DESCRIPTOR', 'BAD_CODE', 'BAD_TCOH', 'BAD_SEARCH', 'BAD_RATE')
+# Clocks from the handshake of a command to its decision, the queue write of an accepted ACQ
+# or the acknowledgment of the check, as the microarchitecture gives them: the products and
+# the rate check of an ACQ, one multiply-add a clock, and the two stages of an ABORT
+ACQ_CHECK_CLOCKS = 14
+ABORT_CHECK_CLOCKS = 2
 
 
 def signed32(x):
@@ -73,6 +79,15 @@ class Acq:
         npn = self.wlen * s if self.window else pf
         return s, fold, d, t, n, pf, p0, npn
 
+    def doppler(self, b):
+        """Doppler word of bin b, exact, without wrapping."""
+        return signed32(self.first) + b * signed32(self.step)
+
+    def rate(self, dop):
+        """Replica rate R = 2^32 / s + D x ((dop x ratio) >>> 32) of the Replica section, exact."""
+        s = 1 << self.spc_log
+        return (1 << 32) // s + (self.spc_in // s) * ((dop * self.ratio) >> 32)
+
     def check(self, lanes, queue_full=False):
         s = 1 << self.spc_log
         if self.spc_log == 3 or self.fold_log == 3:
@@ -92,6 +107,10 @@ class Acq:
             return 'BAD_TCOH'
         if t * self.nnc > 262144:
             return 'BAD_SEARCH'
+        for b in range(self.bins):
+            dop = self.doppler(b)
+            if not -(1 << 31) <= dop < 1 << 31 or not 0 <= self.rate(dop) < 1 << 33:
+                return 'BAD_RATE'
         if queue_full:
             return 'BUSY'
         return 'OK'
@@ -462,7 +481,11 @@ def gen(out, lanes):
     snapshot_s0 = [None]
 
     def acq_step(name, acq, snap=-1, expect='OK', record=None, event='none', delay=0,
-                 result=None):
+                 result=None, steady=False):
+        # Every case is held against the checks of the Commands table. The statuses that only
+        # a running search gives come from ACQs that pass them.
+        verdict = acq.check(lanes)
+        assert verdict == (expect if expect in CHECK_STATUSES else 'OK'), (name, verdict)
         steps.append(f"{name} 1 {' '.join(f'{a:08x}' for a in acq.args())} "
                      f"{acq.spc_in} {acq.modulation} {acq.ratio:08x} {acq.subcarrier:08x} "
                      f"{snap} {event} {delay}")
@@ -470,6 +493,9 @@ def gen(out, lanes):
             expected.append(f"noack {name}")
         else:
             expected.append(f"ack {name} {ACK[expect]:02x}")
+        expected.append(f"check {name} {ACQ_CHECK_CLOCKS}")
+        if event == 'abort':
+            expected.append(f"check {name}_abort {ABORT_CHECK_CLOCKS}")
         if event == 'reset':
             expected.append(f"idle {name} {RESET_STATE}")
         # The testbench's snapshot writer gives a capture the start 1,024 (7 + tag)
@@ -484,6 +510,8 @@ def gen(out, lanes):
             table.clear()
         if event == 'late':
             expected.append(f"waits {name} 1")
+        if steady:
+            expected.append(f"steady {name}")
 
     def lookup_step(name, tag, acq=None, peaks=None, s0=None):
         # The optional result is the one the case means to find, held against the table model
@@ -734,6 +762,7 @@ def gen(out, lanes):
                  event='hold' if i == 0 else 'none')
     steps.append('abort 2 0 0 0 0 0 0 0 0 0 0 -1 none 0')
     expected.append('ack abort 00')
+    expected.append(f'check abort {ABORT_CHECK_CLOCKS}')
     expected.append('order burst5 abort burst1 burst2 burst3 burst4 burst0')
     acq_step('reuse_after_abort', Acq(tag=0x510, reuse=1, length=1023, nnc=2, bins=1), -1,
              'BAD_STATE')
@@ -940,6 +969,181 @@ def gen(out, lanes):
         peaks, noise, cells, passes = search(acq, bits, codes, lanes)
         acq_step(name, acq, idx, 'OK', record_words(peaks, noise, cells, passes, acq.tag))
 
+    # Replica rate check, at and around both limits of the rate and of the Doppler word. With
+    # ratio 0xFFFF_FFFF the code Doppler is dop - 1 for a positive Doppler word and dop for a
+    # negative one, so at D = 51 and s = 1 the word 0x0505_0506 gives R = 2^32 + 51 x 0x0505_0505
+    # = 2^33 - 1, a replica moving just under two chips a sample. An accepted ACQ runs its search,
+    # and the passes must still run back to back.
+    def rate_case(name, tag, slot, length, expect, **kw):
+        fields = dict(spc_in=51, ratio=0xFFFFFFFF, nnc=1, bins=1)
+        fields.update(kw)
+        s_ = 1 << fields.get('spc_log', 0)
+        fields.setdefault('tcoh', -(-(lanes + 64) // (length * s_)))
+        acq = Acq(tag=tag, slot=slot, length=length, **fields)
+        if expect != 'OK':
+            acq_step(name, acq, -1, expect)
+            return acq
+        bits = load_code(slot, length)
+        n = acq.derived(lanes)[4]
+        codes = make_signal(rng, bits, acq, n, (29 * tag) % (length * s_), 0.0, 0.6)
+        idx = snapshot(codes)
+        result = search(acq, bits, codes, lanes)
+        acq_step(name, acq, idx, 'OK', result=result, steady=True)
+        lookup_step(f'look_{name}', acq.tag, acq, result[0])
+        return acq
+
+    def bin_rate(acq, b):
+        return acq.rate(acq.doppler(b))
+
+    top = 0x05050506
+    step = 0x00100000
+    # The limit at the first bin of a falling Doppler sweep, with fold 2, and at the last bin of
+    # a rising one, with fold 4. One more at the last bin alone is refused.
+    acq = rate_case('rate_top_first', 0x900, 32, 128, 'OK', first=top, step=-step, bins=3,
+                    fold_log=1)
+    assert bin_rate(acq, 0) == (1 << 33) - 1 and bin_rate(acq, 2) < bin_rate(acq, 0)
+    acq = rate_case('rate_top_last', 0x901, 33, 128, 'OK', first=top - 2 * step, step=step,
+                    bins=3, fold_log=2)
+    assert bin_rate(acq, 2) == (1 << 33) - 1
+    acq = rate_case('rate_over_last', 0x902, 34, 128, 'BAD_RATE', first=top + 1 - 2 * step,
+                    step=step, bins=3)
+    assert bin_rate(acq, 1) < 1 << 33 <= bin_rate(acq, 2)
+    # Exactly 2^33 at D = 4, exactly -1 at s = 2 and D = 3, and exactly 0 at D = 4, where the
+    # replica stands still
+    acq = rate_case('rate_at_limit', 0x903, 34, 128, 'BAD_RATE', spc_in=4, first=0x40000001)
+    assert bin_rate(acq, 0) == 1 << 33
+    acq = rate_case('rate_minus_one', 0x904, 34, 128, 'BAD_RATE', spc_in=6, spc_log=1,
+                    first=-0x2AAAAAAB)
+    assert bin_rate(acq, 0) == -1
+    acq = rate_case('rate_zero', 0x905, 35, 128, 'OK', spc_in=4, first=-0x40000000)
+    assert bin_rate(acq, 0) == 0
+    # A falling Doppler sweep whose rate drops below 0 at the last bin only
+    acq = rate_case('rate_under_last', 0x906, 34, 128, 'BAD_RATE', spc_in=4, first=-0x3FF00000,
+                    step=-step, bins=3)
+    assert bin_rate(acq, 1) == 0 and bin_rate(acq, 2) < 0
+    # Doppler sweeps that would wrap at the last bin are refused, although the wrapped words
+    # would give admitted rates, and the sweeps that end on the extreme words are accepted
+    for name, first, step_word in (('doppler_wrap_up', 0x7FF00000, step),
+                                   ('doppler_wrap_down', -(1 << 31), -1)):
+        acq = rate_case(name, 0x907 + (step_word < 0), 34, 128, 'BAD_RATE', spc_in=8,
+                        ratio=0x00342C2D, first=first, step=step_word, bins=2)
+        assert not -(1 << 31) <= acq.doppler(1) < 1 << 31
+        assert 0 <= acq.rate(signed32(acq.doppler(1))) < 1 << 33
+    acq = rate_case('doppler_top', 0x909, 36, 128, 'OK', spc_in=8, ratio=0x00342C2D,
+                    first=0x7FFFFFFF - 2 * step, step=step, bins=3)
+    assert acq.doppler(2) == (1 << 31) - 1
+    acq = rate_case('doppler_bottom', 0x90A, 37, 128, 'OK', spc_in=8, ratio=0x00342C2D,
+                    first=-(1 << 31) + 2 * step, step=-step, bins=3)
+    assert acq.doppler(2) == -(1 << 31)
+    # The example of the Commands section, 4 input samples a chip at s = 1 with ratio
+    # 0xFFFF_FFFF: about 2.12 chips a sample is refused, 1.94 and 0.06 are accepted
+    for name, tag, first, expect in (('rate_example_over', 0x90B, 0x48000000, 'BAD_RATE'),
+                                     ('rate_example_high', 0x90C, 0x3C000000, 'OK'),
+                                     ('rate_example_low', 0x90D, -0x3C000000, 'OK')):
+        rate_case(name, tag, 38 + tag - 0x90B, 128, expect, spc_in=4, first=first)
+
+    # Random ACQs whose first or last bin lies within a few Doppler units of a limit: the rate
+    # 0 or 2^33, or the Doppler word -2^31 or 2^31 - 1, with random D, s, ratio, bins and step.
+    # The edge of a rate limit is the first Doppler word at which the rate passes it, found by
+    # bisection over the exact rate, since the rate never falls as the Doppler word rises. The
+    # sweep mostly runs from that bin into the admitted range, and sometimes the other way.
+    def first_word(test):
+        low, high = -(1 << 31), 1 << 31
+        if not test(high - 1):
+            return None
+        while low < high:
+            middle = (low + high) // 2
+            if test(middle):
+                high = middle
+            else:
+                low = middle + 1
+        return low
+
+    pick = np.random.default_rng(41)
+    bits = load_code(48, 128)
+    random_snaps = {}
+    for case in range(40):
+        spc_log = int(pick.integers(0, 3))
+        d = int(pick.integers(1, 63 >> spc_log)) if case % 4 else 63 >> spc_log
+        limit = ('rate_top', 'rate_bottom', 'doppler_top', 'doppler_bottom')[case % 4]
+        if limit.startswith('doppler'):
+            ratio = int(pick.integers(1, 1 << 26))
+        else:
+            ratio = 0xFFFFFFFF if case % 3 == 0 else int(pick.integers(1 << 28, 1 << 32))
+        acq = Acq(tag=0x930 + case, slot=48, length=128, spc_in=d << spc_log, spc_log=spc_log,
+                  ratio=ratio, tcoh=1, nnc=1)
+        if limit == 'rate_top':
+            edge = first_word(lambda w: acq.rate(w) >= 1 << 33)
+        elif limit == 'rate_bottom':
+            edge = first_word(lambda w: acq.rate(w) >= 0)
+        else:
+            edge = None
+        if edge is None:
+            edge = (1 << 31) if limit in ('rate_top', 'doppler_top') else -(1 << 31)
+        word = edge + int(pick.integers(-2, 2))
+        bins = int(pick.integers(1, 9))
+        at_first = bool(pick.integers(0, 2))
+        inward = -1 if limit.endswith('top') else 1
+        step_word = int(pick.integers(1, 1 << 20)) * inward * (1 if at_first else -1)
+        if pick.integers(0, 4) == 0:
+            step_word = -step_word
+        if at_first:
+            first = word
+        else:
+            first = word - (bins - 1) * step_word
+        if not -(1 << 31) <= first < 1 << 31:
+            first, step_word = word, -step_word
+        acq.first, acq.step, acq.bins = first & MASK32, step_word & MASK32, bins
+        verdict = acq.check(lanes)
+        name = f'rate_random{case}'
+        if verdict != 'OK':
+            acq_step(name, acq, -1, verdict)
+            continue
+        if spc_log not in random_snaps:
+            n = acq.derived(lanes)[4]
+            codes = make_signal(rng, bits, acq, n, 5, 0.0, 0.6)
+            random_snaps[spc_log] = (snapshot(codes), codes)
+        idx, codes = random_snaps[spc_log]
+        acq_step(name, acq, idx, 'OK', result=search(acq, bits, codes, lanes), steady=True)
+
+    # A refused ACQ changes no state. It is refused while the search before it runs, with the
+    # same D and N, and a reuse of that search's snapshot follows at once. Had the refused ACQ
+    # been queued, it would have captured a snapshot of its own before the reuse.
+    bits = load_code(41, 128)
+    keep = Acq(tag=0x910, slot=41, length=128, spc_in=4, ratio=0xFFFFFFFF, tcoh=2, nnc=1,
+               first=0x3C000000, step=0x01000000, bins=2)
+    n = keep.derived(lanes)[4]
+    codes = make_signal(rng, bits, keep, n, 77, 0.0, 0.6)
+    idx = snapshot(codes)
+    result = search(keep, bits, codes, lanes)
+    acq_step('refuse_before', keep, idx, 'OK', result=result, event='follow', delay=0)
+    refused = Acq(tag=0x911, slot=41, length=128, spc_in=4, ratio=0xFFFFFFFF, tcoh=2, nnc=1,
+                  first=0x48000000, bins=1)
+    assert refused.derived(lanes)[2:5] == keep.derived(lanes)[2:5]
+    acq_step('refuse_rate', refused, idx, 'BAD_RATE', event='follow', delay=0)
+    after = Acq(tag=0x912, slot=41, length=128, spc_in=4, ratio=0xFFFFFFFF, tcoh=2, nnc=1,
+                first=-0x3C000000, bins=1, reuse=1)
+    after_result = search(after, bits, codes, lanes)
+    acq_step('refuse_after', after, -1, 'OK', result=after_result)
+    lookup_step('look_refuse_before', keep.tag, keep, result[0])
+    lookup_step('look_refuse_rate', refused.tag)
+    lookup_step('look_refuse_after', after.tag, after, after_result[0],
+                s0=1024 * (7 + keep.tag))
+
+    # The fastest replica on codes of 1, 2, 3 and 4 chips, so nearly every step moves two chips
+    # and wraps, with the unfolding passes of a 2-chip code at fold 2 and a 4-chip one at fold 4
+    for name, tag, slot, length, fold_log in (('fast_one_chip', 0x920, 42, 1, 0),
+                                              ('fast_two_chips', 0x921, 43, 2, 1),
+                                              ('fast_three_chips', 0x922, 44, 3, 0),
+                                              ('fast_four_chips', 0x923, 45, 4, 2)):
+        rate_case(name, tag, slot, length, 'OK', first=top, fold_log=fold_log)
+    # Code reads at the fastest rate: fold 4 on a 1,020-chip code, where the eight sub-streams of
+    # the two units each cross a word every 32 samples, and fold 4 at the shortest coherent
+    # interval, where the fresh preload of each bin has the least time
+    rate_case('fast_reads', 0x924, 46, 1020, 'OK', first=top, step=-step, bins=2, fold_log=2)
+    rate_case('fast_short_t', 0x925, 47, 128, 'OK', first=top - 3 * step, step=step, bins=4,
+              fold_log=2)
+
     with open(f'{out}/codes.hex', 'w') as f:
         for addr in sorted(code_words):
             f.write(f'{addr:04x} {code_words[addr]:016x}\n')
@@ -972,6 +1176,7 @@ def check(out):
     got_idle = {}
     got_clock = {}
     got_waits = {}
+    got_checks = {}
     ack_order = []
     for g in got:
         if g[0] == 'ack':
@@ -989,6 +1194,8 @@ def check(out):
             got_clock.setdefault(g[1], []).append([int(x) for x in g[2:]])
         elif g[0] == 'waits' and len(g) == 3:
             got_waits.setdefault(g[1], []).append(int(g[2]))
+        elif g[0] == 'check' and len(g) == 3:
+            got_checks.setdefault(g[1], []).append(int(g[2]))
         elif g[0] != 'end':
             print(f'FAIL: unparsed log line {" ".join(g)}')
             return 1
@@ -1020,6 +1227,14 @@ def check(out):
             have = got_waits.get(name, [])
             ok = len(have) == 1 and have[0] >= int(e[2])
             detail = f'clocks the replay waited for late preloads {have}, expected at least {e[2]}'
+        elif e[0] == 'steady':
+            have = got_waits.get(name, [])
+            ok = have == [0]
+            detail = f'clocks the replay waited for preloads {have}, expected none'
+        elif e[0] == 'check':
+            have = got_checks.get(name, [])
+            ok = have == [int(e[2])]
+            detail = f'clocks from the handshake to the decision {have}, expected {e[2]}'
         elif e[0] == 'noack':
             have = got_acks.get(name, [])
             ok = not have
@@ -1063,6 +1278,11 @@ def check(out):
         if name not in expected_acks:
             failed += 1
             print(f'FAIL {name}: unexpected acknowledgment {got_acks[name]}')
+    expected_checks = {e[1] for e in exp if e[0] == 'check'}
+    for name in got_checks:
+        if name not in expected_checks:
+            failed += 1
+            print(f'FAIL {name}: unexpected command check {got_checks[name]}')
     print(f'{passed} passed, {failed} failed')
     return 1 if failed else 0
 
@@ -1089,6 +1309,7 @@ def gen_targets(out, lanes):
     expected = []
 
     def add(name, acq, bits, codes, peaks, noise, cells, passes):
+        assert acq.check(lanes) == 'OK', name
         for w in range(-(-acq.length // 64)):
             code_words[acq.slot * 32 + w] = sum(bits[w * 64 + j] << j for j in range(64)
                                                 if w * 64 + j < acq.length)
@@ -1099,6 +1320,7 @@ def gen_targets(out, lanes):
                      f"{acq.spc_in} {acq.modulation} {acq.ratio:08x} {acq.subcarrier:08x} "
                      f"{len(snaps) - 1} none 0")
         expected.append(f'ack {name} 00')
+        expected.append(f'check {name} {ACQ_CHECK_CLOCKS}')
         expected.append(f'rec {name} ' + ' '.join(
             f'{w:016x}' for w in record_words(peaks, noise, cells, passes, acq.tag)))
 
@@ -1117,6 +1339,17 @@ def gen_targets(out, lanes):
         n = extra.derived(lanes)[4]
         noise_codes = [int(v) for v in rng.integers(0, 16, n)]
         add(name, extra, code, noise_codes, *search(extra, code, noise_codes, lanes))
+    # The same interval with fold 4 at the fastest rate the rate check admits, 2^33 - 1 at the
+    # last bin, where each sub-stream crosses a word about every 32 samples and the passes must
+    # still run back to back
+    code = [int(v) for v in rng.integers(0, 2, short_t)]
+    fast = Acq(tag=0x606, slot=7, length=short_t, spc_in=51, spc_log=0, fold_log=2,
+               ratio=0xFFFFFFFF, tcoh=1, nnc=1, first=0x05050506 - 3 * 0x00100000,
+               step=0x00100000, bins=4)
+    assert fast.rate(fast.doppler(3)) == (1 << 33) - 1
+    noise_codes = [int(v) for v in rng.integers(0, 16, fast.derived(lanes)[4])]
+    add('fast_short_t', fast, code, noise_codes, *search(fast, code, noise_codes, lanes))
+    expected.append('steady fast_short_t')
     with open(f'{out}/codes.hex', 'w') as f:
         for addr in sorted(code_words):
             f.write(f'{addr:04x} {code_words[addr]:016x}\n')

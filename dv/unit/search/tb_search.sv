@@ -5,8 +5,8 @@ module tb_search #(
   import ppy_pkg::*;
   import ppy_search_pkg::*;
 
-  localparam int MAX_STEPS = 256;
-  localparam int MAX_SNAPS = 64;
+  localparam int MAX_STEPS = 512;
+  localparam int MAX_SNAPS = 96;
   localparam int WATCHDOG = 4_000_000;
   localparam int LOOKUP_OPCODE = 9;
   localparam int GAP_OPCODE = 10;
@@ -180,7 +180,6 @@ module tb_search #(
   string name_of_tag[int];
   int snap_of_tag[int];
   bit hold_of_tag[int];
-  bit late_of_tag[int];
   int log_file;
   string dir;
   bit holding = 1'b0;
@@ -337,14 +336,35 @@ module tb_search #(
       line = {line, $sformatf(" %016x", search_host_record.payload[64*beat+:64])};
       line = {line, $sformatf(" %x", search_host_record.flags)};
       $fdisplay(log_file, "%s", line);
-      if (late_of_tag.exists(int'(search_host_record.payload[320+:16])) &&
-          late_of_tag[int'(search_host_record.payload[320+:16])])
-        $fdisplay(log_file, "waits %s %0d", name_of_tag[int'(search_host_record.payload[320+:16])],
-                  wait_clocks);
+      $fdisplay(log_file, "waits %s %0d", name_of_tag[int'(search_host_record.payload[320+:16])],
+                wait_clocks);
       $display("%s record: passes %0d, cycles %0d, replay stopped %0d clocks, preload lead %0d",
                name_of_tag[int'(search_host_record.payload[320+:16])],
                search_host_record.payload[336+:18], 64 * search_host_record.payload[354+:30],
                wait_clocks, lead_least);
+    end
+  end
+
+  // Clocks from the handshake of each command to its decision, the queue
+  // write of an accepted ACQ or the acknowledgment of the check. One command
+  // is checked at a time.
+  longint core_clocks = 0;
+  longint taken_clock = -1;
+  int taken_id = 0;
+  always @(posedge core_clk) begin
+    core_clocks <= core_clocks + 1;
+    if (!core_rst_n) begin
+      taken_clock <= -1;
+    end else begin
+      if (taken_clock >= 0 && (u_dut.u_command.queue_push || u_dut.u_command.check_ack)) begin
+        $fdisplay(log_file, "check %s %0d", name_of_cmd.exists(taken_id) ? name_of_cmd[taken_id] :
+                  "unknown", core_clocks - taken_clock);
+        taken_clock <= -1;
+      end
+      if (host_search_cmd_valid && search_host_cmd_ready) begin
+        taken_clock <= core_clocks;
+        taken_id <= int'(host_search_cmd.cmd_id);
+      end
     end
   end
 
@@ -500,7 +520,6 @@ module tb_search #(
         name_of_tag[tag] = step_name[step];
         snap_of_tag[tag] = step_snap[step];
         hold_of_tag[tag] = step_event[step] == "hold";
-        late_of_tag[tag] = step_event[step] == "late";
         if (step_event[step] == "late") late_clocks = step_delay[step];
         if (step_event[step] == "hold") holding = 1'b1;
       end
