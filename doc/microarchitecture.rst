@@ -1210,8 +1210,8 @@ Modules and state
      - connections, segment carriers, lane split, lane clock gate
      - the carrier word of each lane segment
    * - ``ppy_search_command``
-     - ACQ and ABORT intake, two-stage field check
-     - ACQ queue of 4 (``QUEUE_DEPTH``) and acknowledgment FIFO of 8 (``ACK_FIFO_DEPTH``), both in RAMs
+     - ACQ and ABORT intake, field checks, and the products and rate check of an ACQ on a serial multiply-add
+     - the command under check, ACQ queue of 4 (``QUEUE_DEPTH``) and acknowledgment FIFO of 8 (``ACK_FIFO_DEPTH``), both in RAMs
    * - ``ppy_search_sequencer``
      - capture, bin setup, pass bookkeeping, replay stage, preloads, drain, sort, record issue
      - the running job, the setup of the next bin, sample, interval, pass and cycle counters
@@ -1247,20 +1247,78 @@ search runs on the core clock.
 Commands
 ~~~~~~~~
 
-``ppy_search_command`` checks an ACQ in two stages, the first for the field
-checks and the second for the products (coherent samples and snapshot size)
-and the queue room. It takes one command at a time, so both stages work on
-one register, and only while the
-acknowledgment FIFO has room for the most acknowledgments one command can
-cause (an ABORT with a full queue). Every acknowledgment goes through that
-one FIFO. When several are ready in one clock, the check result goes in
-first, then the queue drain of an ABORT, and the sequencer's acknowledgment
-of the running ACQ waits until it gets in. An ACQ is taken from the queue as
-soon as the sequencer is idle, so the queue holds the four ACQs behind the
-running one. The queue is a RAM that is read every clock at the address of
-the next head, so the head is ready in the clock the sequencer takes it. An
-ACQ written in the clock before is not yet in that read, and then comes from
-the check register, which is never reloaded in the clock of a queue write.
+``ppy_search_command`` takes one command at a time into one check
+register, and only while the acknowledgment FIFO has room for the most
+acknowledgments one command can cause (an ABORT with a full queue). The
+field checks of the Commands table that need no product are made as the
+command is taken. An ABORT or an unknown opcode is decided two clocks after
+it is taken. An ACQ is decided once a serial multiply-add has formed the
+products of the remaining checks, one a clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Multiply-add
+   * - 1
+     - *T* = (len × *s*) × tcoh
+   * - 2
+     - *N* = *T* × nnc
+   * - 3
+     - the last bin's Doppler word, first + step × (bins - 1)
+   * - 4 to 7
+     - first × ratio, one byte of the ratio a clock
+   * - 8
+     - *R* of the first bin, 2\ :sup:`32` / *s* + *D* × code Doppler
+   * - 9 to 12
+     - the last bin's Doppler word × ratio
+   * - 13
+     - *R* of the last bin
+   * - 14
+     - decision: queue write or acknowledgment
+
+Clock 0 is the clock in which the command is taken. Each clock adds a
+32-bit word times an 8-bit factor to an addend on a 40-bit accumulator,
+which holds every value exactly. A product of a Doppler word and the ratio
+adds each byte's product to the sum so far shifted right by 8, so after the
+fourth byte the accumulator holds the product shifted right by 24, and its
+upper 32 bits are the code Doppler, the product shifted right by 32. The
+rate clocks take the code Doppler from there, with *D* as the factor and
+2\ :sup:`32` / *s* as the addend. The last bin's Doppler word is tested
+against the signed 32-bit range, and each rate against 0 to
+2\ :sup:`33` - 1, in the clock after it is formed. The last rate is tested
+in the clock of the decision, which takes the first failing check in the
+order of the specification. Because the bins' Doppler words move one way
+and the rate never falls as the Doppler word rises, the first and the last
+bin decide the rate check. For example, at 4 input samples a chip, *s* = 1
+and ratio 0xFFFF_FFFF, a first Doppler word of 0x4800_0000 gives the code
+Doppler 0x47FF_FFFF in clock 7 and *R* = 0x2_1FFF_FFFC in clock 8, and the
+ACQ is refused ``BAD_RATE`` in clock 14.
+
+An ACQ is decided 14 clocks after it is taken, and the command ready is
+back in the clock after the decision, so the next command can be taken 15
+clocks after an ACQ. An acknowledgment decided in clock 14 reaches the port
+in clock 16. The check acknowledgment always finds room in the FIFO: at
+most one entry is in use when the command is taken, and while an ACQ is
+checked the sequencer can add only the acknowledgment of each ACQ that
+runs or is queued, five at most.
+
+The multiply-add is one 32 × 8 product with the addend as a ninth row of
+its carry-save tree, so its clock holds fewer product rows than a 16 × 16
+product, with a 40-bit carry-propagate add at the end. It adds about 700
+cells to the unit, because it also forms *T* and *N* in place of their own
+multipliers. An instance of ``ppy_search_multiplier`` for the two products
+with the ratio would have cost about 3,700 cells on its own.
+
+Every acknowledgment goes through one FIFO. When several are ready in one
+clock, the check result goes in first, then the queue drain of an ABORT, and
+the sequencer's acknowledgment of the running ACQ waits until it gets in. An
+ACQ is taken from the queue as soon as the sequencer is idle, so the queue
+holds the four ACQs behind the running one. The queue is a RAM that is read
+every clock at the address of the next head, so the head is ready in the
+clock the sequencer takes it. An ACQ written in the clock before is not yet
+in that read, and then comes from the check register, which is never
+reloaded in the clock of a queue write.
 
 Every output of the search comes from a register, so a path that crosses
 into another unit starts at a flop. The one exception is the lookup answer,
@@ -1276,7 +1334,8 @@ which sees each one clock after the state decides it. An abort needs
 start first.
 
 ABORT is never queued. It acts as it leaves the second check stage, two
-clocks after the search takes it. In that clock the sequencer stops the
+clocks after the search takes it, and the search takes it only once the
+check of an ACQ before it is decided. In that clock the sequencer stops the
 capture or the passes, and the queue is then drained as ``ABORTED``. A
 sample gap from the ingress invalidates the snapshot and the result table,
 and ends a search in its passes the same way as an ABORT. Either one after
@@ -1544,6 +1603,22 @@ running unit's and the first word, so a shadow sub-stream is at most the
 tenth grant and has its word by *c* + 29, still 32 clocks early. A preload
 therefore waits for words only at its start.
 
+The rate check of an ACQ keeps every rate below 2\ :sup:`33`, so no stream
+moves two chips or more in a sample, whatever its spc, and the carry of a
+step is 0, 1 or 2. At the fastest admitted rate a sub-stream crosses a word
+every 33 samples or more, so the eight sub-streams of both units need at
+most one word every 4 clocks in all, against the 48 clocks in 64 in which
+the search has the port. A running sub-stream enters a new word at chip 0 or
+1 of it and reaches chip 62, where it needs the next word, no earlier than
+*c* + 31, 7 clocks after that word is there. A shadow sub-stream has its
+word by *c* + 29, and a late one would only make it step later. The unit
+test runs searches at *R* = 2\ :sup:`33` - 1 on codes of 1 to 4 chips and,
+with fold 4, on a 1,020-chip code and at *T* = ``NL`` + 64, and in each the
+replay never waits. At *T* = ``NL`` + 64 with fold 4 the fresh preload at
+that rate is done 29 clocks before the pass boundary at 64 lanes and 27
+clocks before it at 512 lanes (``make search-targets``), against 29 and 28
+at the nominal rate.
+
 A fresh preload takes its first words (two for each used sub-stream) and
 then one value a clock, and it is done one clock after it is primed. It
 starts when the bin setup is ready, about 25 clocks into the last pass of
@@ -1699,21 +1774,38 @@ within their depths, the running replica is primed at every replayed
 sample, the shadow is completely preloaded at each swap and every pass
 starts at a swap, the scanner never reads the bank being summed, and
 post-passes start and end with the lane array idle and are never scanned.
+It also holds that every rate loaded into a replica stream that a pass uses
+(``preload_rate`` of a main pass, ``post_rate`` of a post-pass stream) and
+every rate the scanner takes (``scan_rate``) lies in 0 to
+2\ :sup:`33` - 1, and that every chip carry formed for a step is 0, 1 or 2:
+those of the used replica sub-streams in the clock after a fresh load and
+in each step, and the scanner's for its next cell and for the start of a
+bin. The bind takes the carries from ``u_replica`` and ``u_peaks`` by
+hierarchical reference.
 
 ``make test-search`` runs the unit at 64 lanes against a NumPy reference
 written from the specification (``dv/unit/search/search_ref.py``), which
-checks every record, acknowledgment and handoff lookup, and all 463 checks
-pass. The testbench plays the correlator's heaviest use of the primary code
-table throughout (a prime every 136 clocks and a code at just under half a
-chip a sample), with the code memory's own checker bound. The searches at
-*T* = ``NL`` + 64 and on codes whose last word holds one to three chips
-exercise the preload and the word reads at their tightest. Three of those
-searches run again with ``preload_done`` held low for *N* clocks after it
-rises, so the replay stops before every pass and the lanes, the power unit
-and the scanner see idle clocks between passes, and each record must still
-match. ``make search-targets`` measures the targets at 512 lanes and then
-runs searches at *T* = ``NL`` + 64 with fold 2 and 4 and on a 513-chip code.
-Its last figures are in the Passes and cycles section of the specification.
+checks every record, acknowledgment and handoff lookup, the clocks from the
+handshake of each command to its decision (14 for an ACQ, 2 for an ABORT),
+and for the searches at extreme rates that the replay never waits, and all
+871 checks pass. The testbench plays the correlator's heaviest use of the
+primary code table throughout (a prime every 136 clocks and a code at just
+under half a chip a sample), with the code memory's own checker bound. The
+searches at *T* = ``NL`` + 64 and on codes whose last word holds one to
+three chips exercise the preload and the word reads at their tightest. Three
+of those searches run again with ``preload_done`` held low for *N* clocks
+after it rises, so the replay stops before every pass and the lanes, the
+power unit and the scanner see idle clocks between passes, and each record
+must still match. The rate check is tried at both limits of the rate and of
+the Doppler word, at the first and at the last bin, with rising and falling
+sweeps, and on 40 random ACQs within a few Doppler units of a limit. A
+refused ACQ between a search and a reuse of its snapshot must leave the
+reuse its snapshot. Searches at *R* = 2\ :sup:`33` - 1 run on codes of 1 to
+4 chips and, with fold 4, on a 1,020-chip code and at *T* = ``NL`` + 64.
+``make search-targets`` measures the targets at 512 lanes and then runs
+searches at *T* = ``NL`` + 64 with fold 2 and 4, the last of them at *R* =
+2\ :sup:`33` - 1, and on a 513-chip code. Its last figures are in the Passes
+and cycles section of the specification.
 
 Host
 ----
@@ -1778,10 +1870,10 @@ commands itself:
      - none
      - answered ``BAD_OPCODE`` by the dispatcher
 
-The search is ready again a few clocks after each command, whatever it is
-running, so an ACQ never holds a tracking command behind it for long. With
-the command in the dispatcher, 17 pushes are taken before the first
-refusal.
+The search is ready again 15 clocks after an ACQ and a few clocks after an
+ABORT, whatever it is running, so an ACQ never holds a tracking command
+behind it for long. With the command in the dispatcher, 17 pushes are taken
+before the first refusal.
 
 Acknowledgments from the manager, the search and the dispatcher are turned
 into ACK records by ``ppy_host_ack``, which serves waiting inputs round
@@ -2116,9 +2208,10 @@ Host and search
      - snapshot state for ``STATUS`` and the ``ACQ_DONE`` event
 
 Flow control is valid and ready. The search takes one command at a time and
-only while its acknowledgment FIFO has room, so the dispatcher waits for
-its check pipeline for a few clocks. ``search_host_acq_done`` is a one-clock
-pulse in the clock the REC_ACQ record is first presented.
+only while its acknowledgment FIFO has room, so the dispatcher waits for its
+check, 15 clocks from an ACQ to the next command and a few clocks after an
+ABORT. ``search_host_acq_done`` is a one-clock pulse in the clock the
+REC_ACQ record is first presented.
 
 Channel manager and search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2415,6 +2508,8 @@ The places where the rule shapes the design:
      - pool read, lane add and peak compare in separate stages
    * - search power unit (``ppy_search_power``)
      - scale, square, sum and accumulate in four stages, one 16 × 16 square per component in its stage
+   * - search command check (``ppy_search_command``)
+     - one 32 × 8 multiply-add a clock, the addend a ninth row of the product's carry-save tree, and the range tests of each result in the clock after it
    * - search setup and post-passes (``ppy_search_sequencer``, ``ppy_search_post``)
      - one serial multiplier each, eight bits of the operand a clock, with the partial product registered before the add, and phase reduction modulo len by one add or subtract a clock
    * - search snapshot (``ppy_search_snapshot``)
