@@ -1303,12 +1303,14 @@ most one entry is in use when the command is taken, and while an ACQ is
 checked the sequencer can add only the acknowledgment of each ACQ that
 runs or is queued, five at most.
 
-The multiply-add is one 32 × 8 product with the addend as a ninth row of
-its carry-save tree, so its clock holds fewer product rows than a 16 × 16
-product, with a 40-bit carry-propagate add at the end. It adds about 700
-cells to the unit, because it also forms *T* and *N* in place of their own
-multipliers. An instance of ``ppy_search_multiplier`` for the two products
-with the ratio would have cost about 3,700 cells on its own.
+The multiply-add is one 32 × 8 product with the addend as a ninth row of its
+carry-save tree, so its clock holds fewer product rows than a 16 × 16
+product, with a 40-bit carry-propagate add at the end. Synthesized on its
+own, ``ppy_search_command`` grows by about 700 cells with it, because it
+also forms *T* and *N* in place of their own multipliers, while an instance
+of ``ppy_search_multiplier`` for the two products with the ratio would have
+cost about 3,700 cells. In the search at 64 lanes its accumulator ends the
+worst path, with 729.5 ps of slack.
 
 Every acknowledgment goes through one FIFO. When several are ready in one
 clock, the check result goes in first, then the queue drain of an ABORT, and
