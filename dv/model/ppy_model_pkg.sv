@@ -2312,18 +2312,20 @@ unchecked until the next TRK or STOP", index, cmd.id, cmd.opcode));
                    )
                    ));
 
-      // an epoch on the latched sample may be counted either side of the latch
-      if (!((gen_seen == gen_pre && count_seen == (count_pre & 8'hFF)) ||
-            (gen_seen == gen_post && count_seen == (count_post & 8'hFF))))
+      // An epoch on the latched sample is not counted, and a swap there is not yet in force
+      if (gen_seen != gen_pre || count_seen != (count_pre & 8'hFF))
         store.fail($sformatf(
-                   "%s: generation and period count expected %0d/%0d seen %0d/%0d",
+                   "%s: generation and period count expected %0d/%0d seen %0d/%0d (%0d/%0d after \
+the latched sample)",
                    record_name(
                        seen
                    ),
                    gen_pre,
                    count_pre,
                    gen_seen,
-                   count_seen
+                   count_seen,
+                   gen_post,
+                   count_post
                    ));
     endfunction
 

@@ -20,6 +20,7 @@ package ppy_tb_pkg;
   `include "ppy_tb_host_tests.svh"
   `include "ppy_tb_search_tests.svh"
   `include "ppy_tb_loop_tests.svh"
+  `include "ppy_tb_epoch_tests.svh"
   `include "ppy_tb_random_tests.svh"
 
   function automatic ppy_tb_test make_test(string name, ppy_tb_env env);
@@ -199,7 +200,9 @@ package ppy_tb_pkg;
       end
       default: begin
         ppy_tb_test search_test = make_search_test(name, env);
-        return search_test != null ? search_test : make_random_test(name, env);
+        ppy_tb_test epoch_test = make_epoch_test(name, env);
+        if (search_test != null) return search_test;
+        return epoch_test != null ? epoch_test : make_random_test(name, env);
       end
     endcase
   endfunction
