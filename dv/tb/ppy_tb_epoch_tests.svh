@@ -5,8 +5,11 @@
 // a slot generates ahead of the prompt. The loop bandwidths are 0 (one channel of +live_dll
 // aside), so the words keep their TRK values and the epochs stay where the start phase put them.
 class ppy_tb_test_block_start extends ppy_tb_test;
+  ppy_tb_random_coverage coverage;
+
   function new(ppy_tb_env test_env);
     super.new(test_env);
+    coverage = new();
   endfunction
 
   virtual function longint unsigned cycle_budget();
@@ -662,6 +665,26 @@ sync %0d", role_channel[RoleTcoh], role_channel[RoleSpacing], late_name,
     collect_unaddressed(1);
     compare_runs();
     if (live_dll) check_live_dll();
+    sample_swaps();
+  endfunction
+
+  // The swap cover points of the random test, for the kinds of swap that this test places
+  function void sample_swaps();
+    foreach (env.swaps[c])
+    foreach (env.swaps[c][k]) begin
+      bit [511:0] swap = env.swaps[c][k];
+      bit [511:0] closing = dump_at(c, record_time(swap));
+      longint unsigned t = record_time(swap);
+      int kind = swap[2*64+4] ? ppy_tb_random_coverage::SwapRecfgSecondary :
+          ppy_tb_random_coverage::SwapRecfgCode;
+      int epoch = t % 1024 == 0 ? ppy_tb_random_coverage::EpochBlockStart :
+          (t % 8 == 0 ? ppy_tb_random_coverage::EpochGroupEdge :
+           ppy_tb_random_coverage::EpochInsideGroup);
+      if (c == role_channel[RoleSync] && k == 0) kind = ppy_tb_random_coverage::SwapRestart;
+      if (c == role_channel[RoleSync] && k == 2) kind = ppy_tb_random_coverage::SwapWipe;
+      coverage.swap_cg.sample(kind, epoch);
+      coverage.truncation_cg.sample(kind, closing != '0 && flag(closing, FLAG_TRUNCATED));
+    end
   endfunction
 
   // The code loop pushes against the limit, because the signal runs 2 ppm faster than the

@@ -20,8 +20,8 @@ package ppy_tb_pkg;
   `include "ppy_tb_host_tests.svh"
   `include "ppy_tb_search_tests.svh"
   `include "ppy_tb_loop_tests.svh"
-  `include "ppy_tb_epoch_tests.svh"
   `include "ppy_tb_random_tests.svh"
+  `include "ppy_tb_epoch_tests.svh"
 
   function automatic ppy_tb_test make_test(string name, ppy_tb_env env);
     ppy_tb_test_smoke smoke;
