@@ -383,8 +383,8 @@ class ppy_tb_test_block_start extends ppy_tb_test;
     recfg(channel, 0, d1, d2, 2, ack, $sformatf("RECFG at the epoch on block %0d", block));
   endtask
 
-  // SYNC restarting on sample 0, a spacing RECFG during the job, and its wipe and follow-on at
-  // a secondary epoch. The long run then takes a RECFG at the next secondary epoch.
+  // SYNC restarting on sample 0, a spacing RECFG during the job, the wipe and follow-on at a
+  // secondary epoch, and a RECFG at the next secondary epoch
   task automatic run_sync(int channel);
     bit [31:0] args[6];
     bit [511:0] ack;
@@ -402,8 +402,8 @@ class ppy_tb_test_block_start extends ppy_tb_test;
     recfg(channel, 1, 3, 31, 5, ack, "RECFG at the secondary epoch");
   endtask
 
-  // One run from a core reset. Without the addressed commands only the TRKs and LATCHes go in,
-  // which gives the reference for the channels that no command addressed.
+  // One run from a core reset. Without commands only the TRKs and LATCHes go in, which gives the
+  // reference for the channels that no command addresses.
   task automatic one_run(bit with_commands);
     longint unsigned start;
     env.set_ctrl(0, 1);
@@ -420,6 +420,7 @@ class ppy_tb_test_block_start extends ppy_tb_test;
     retask_start = 0;
 
     if (env.fe.core_time > 1024 * StartBlock) $error("set-up ran past block %0d", StartBlock);
+
     // Each TRK goes in well clear of its channel's slot, so both runs get the same start blocks
     for (int c = 0; c < env.num_channels; c++) begin
       reach(StartBlock + c / 12, (3 + 136 * c) / 10 + 100);
@@ -470,7 +471,8 @@ class ppy_tb_test_block_start extends ppy_tb_test;
 
   function bit [511:0] dump_at(int channel, longint unsigned t);
     if (env.dumps.exists(channel))
-      foreach (env.dumps[channel][n]) if (record_time(env.dumps[channel][n]) == t) return env.dumps[channel][n];
+      foreach (env.dumps[channel][n])
+      if (record_time(env.dumps[channel][n]) == t) return env.dumps[channel][n];
     return '0;
   endfunction
 
@@ -513,8 +515,7 @@ later", channel, sweep_same, sweep_later);
     expect_swaps(role_channel[Role1055], times, "1,055-sample period");
 
     channel = role_channel[RoleSync];
-    times = {restart, 1024 * (Grid + 10), wipe_epoch};
-    times.push_back(wipe_epoch + 1024 * SyncLength);
+    times = {restart, 1024 * (Grid + 10), wipe_epoch, wipe_epoch + 1024 * SyncLength};
     expect_swaps(channel, times, "sync");
     if (swap_count(channel) >= 3 && env.swaps[channel][2][2*64+4] != 1'b1)
       $error("channel %0d: the wipe SWAP lacks the secondary-epoch condition", channel);
