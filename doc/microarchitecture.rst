@@ -1240,7 +1240,7 @@ Modules and state
      - connections, segment carriers, lane split, lane clock gate
      - the carrier word of each lane segment
    * - ``ppy_search_command``
-     - ACQ and ABORT intake, field checks, and the products and rate check of an ACQ on a serial multiply-add
+     - ACQ and ABORT intake, field checks, and the products and rate check of an ACQ on one 32 × 8 multiplier
      - the command under check, ACQ queue of 4 (``QUEUE_DEPTH``) and acknowledgment FIFO of 8 (``ACK_FIFO_DEPTH``), both in RAMs
    * - ``ppy_search_sequencer``
      - capture, bin setup, pass bookkeeping, replay stage, preloads, drain, sort, record issue
@@ -1277,70 +1277,89 @@ search runs on the core clock.
 Commands
 ~~~~~~~~
 
-``ppy_search_command`` takes one command at a time into one check
-register, and only while the acknowledgment FIFO has room for the most
+``ppy_search_command`` takes one command at a time into its check register,
+and only while the acknowledgment FIFO has room for the most
 acknowledgments one command can cause (an ABORT with a full queue). The
 field checks of the Commands table that need no product are made as the
-command is taken. An ABORT or an unknown opcode is decided two clocks after
-it is taken. An ACQ is decided once a serial multiply-add has formed the
-products of the remaining checks, one a clock:
+command is taken. An ABORT or an unknown opcode is decided two clocks
+later. An ACQ needs 13 products for its other checks, and we form them on
+one 32 × 8 multiplier with a 40-bit accumulator behind it. Each product is
+registered and added in the next clock, so no clock holds both a product
+and a wide add. Counting from clock 0, in which the ACQ is taken, the
+check runs as follows:
 
 .. list-table::
    :header-rows: 1
 
    * - Clock
-     - Multiply-add
+     - Product registered
+     - Accumulator, test or store
    * - 1
-     - *T* = (len × *s*) × tcoh
+     - step × (bins - 1)
+     -
    * - 2
-     - *N* = *T* × nnc
-   * - 3
-     - the last bin's Doppler word, first + step × (bins - 1)
-   * - 4 to 7
-     - first × ratio, one byte of the ratio a clock
+     - first × ratio, byte 0
+     - first + step × (bins - 1), the last bin's Doppler word
+   * - 3 to 5
+     - first × ratio, bytes 1 to 3
+     - Doppler word tested and kept in clock 3, bytes 0 to 2 added
+   * - 6
+     - *T* = (len × *s*) × tcoh
+     - byte 3 added
+   * - 7
+     - *D* × code Doppler of the first bin
+     - *T* kept
    * - 8
-     - *R* of the first bin, 2\ :sup:`32` / *s* + *D* × code Doppler
-   * - 9 to 12
-     - the last bin's Doppler word × ratio
+     - last × ratio, byte 0
+     - *R* of the first bin tested
+   * - 9 to 11
+     - last × ratio, bytes 1 to 3
+     - bytes 0 to 2 added
+   * - 12
+     - *N* = *T* × nnc
+     - byte 3 added
    * - 13
-     - *R* of the last bin
+     - *D* × code Doppler of the last bin
+     - *N* kept
    * - 14
-     - decision: queue write or acknowledgment
+     -
+     - *R* of the last bin tested, decision (queue write or acknowledgment)
 
-Clock 0 is the clock in which the command is taken. Each clock adds a
-32-bit word times an 8-bit factor to an addend on a 40-bit accumulator,
-which holds every value exactly. A product of a Doppler word and the ratio
-adds each byte's product to the sum so far shifted right by 8, so after the
-fourth byte the accumulator holds the product shifted right by 24, and its
-upper 32 bits are the code Doppler, the product shifted right by 32. The
-rate clocks take the code Doppler from there, with *D* as the factor and
-2\ :sup:`32` / *s* as the addend. The last bin's Doppler word is tested
-against the signed 32-bit range, and each rate against 0 to
-2\ :sup:`33` - 1, in the clock after it is formed. The last rate is tested
-in the clock of the decision, which takes the first failing check in the
-order of the specification. Because the bins' Doppler words move one way
-and the rate never falls as the Doppler word rises, the first and the last
-bin decide the rate check. For example, at 4 input samples a chip, *s* = 1
-and ratio 0xFFFF_FFFF, a first Doppler word of 0x4800_0000 gives the code
-Doppler 0x47FF_FFFF in clock 7 and *R* = 0x2_1FFF_FFFC in clock 8, and the
-ACQ is refused ``BAD_RATE`` in clock 14.
+A product of a Doppler word and the ratio adds each byte's product to the
+sum so far shifted right by 8. After the fourth byte the accumulator holds
+the full product shifted right by 24, and its upper 32 bits are the code
+Doppler (the product shifted right by 32). The rate product takes the code
+Doppler from there in the next clock. *R* = 2\ :sup:`32` / *s* + *D* ×
+code Doppler is tested on the registered product without a wide add,
+because 2\ :sup:`32` / *s* changes only bits 30 and up. The last bin's
+Doppler word is tested against the signed 32-bit range, and each *R*
+against 0 to 2\ :sup:`33` - 1. The decision takes the first failing check
+in the order of the specification. The first and the last bin decide the
+rate check, because the bins' Doppler words move one way and *R* never
+falls as the Doppler word rises.
 
-An ACQ is decided 14 clocks after it is taken, and the command ready is
-back in the clock after the decision, so the next command can be taken 15
-clocks after an ACQ. An acknowledgment decided in clock 14 reaches the port
-in clock 16. The check acknowledgment always finds room in the FIFO: at
-most one entry is in use when the command is taken, and while an ACQ is
-checked the sequencer can add only the acknowledgment of each ACQ that
-runs or is queued, five at most.
+For example, take 4 input samples a chip, *s* = 1 and ratio 0xFFFF_FFFF.
+A first Doppler word of 0x4800_0000 leaves the code Doppler 0x47FF_FFFF in
+the accumulator in clock 7. The product registered in that clock gives
+*R* = 0x2_1FFF_FFFC, which fails its test in clock 8, and the ACQ is
+refused ``BAD_RATE`` in clock 14.
 
-The multiply-add is one 32 × 8 product with the addend as a ninth row of its
-carry-save tree, so its clock holds fewer product rows than a 16 × 16
-product, with a 40-bit carry-propagate add at the end. Synthesized on its
-own, ``ppy_search_command`` grows by about 700 cells with it, because it
-also forms *T* and *N* in place of their own multipliers, while an instance
-of ``ppy_search_multiplier`` for the two products with the ratio would have
-cost about 3,700 cells. In the search at 64 lanes its accumulator ends the
-worst path, with 729.5 ps of slack.
+The multiplier is busy in every clock from 1 to 13. *T*, *N* and the rate
+product of the first bin sit between the two byte chains, so each rate
+product finds its code Doppler in the accumulator. An acknowledgment
+decided in clock 14 reaches the port in clock 16, and the command ready
+returns so that the next command can be taken in clock 15. The check
+acknowledgment always finds room in the FIFO, because at most one entry
+was in use when the command was taken and the sequencer can add only one
+acknowledgment for each ACQ that runs or is queued (five at most).
+
+``make synth-unit UNIT=ppy_search UNIT_LANES=64`` gives 126,019 cells and
+a worst setup slack of +769.1 ps at the slow corner, on a path from a bank
+RAM of the power unit to the peak scanner's cell value. On the same
+netlist the worst paths into the check's product register and accumulator
+have +833.5 ps and +847.2 ps. On its own the command unit gives 6,262 cells
+(``make synth-unit UNIT=ppy_search_command UNIT_LANES=64``), 74 more than
+with the multiply-add in one clock.
 
 Every acknowledgment goes through one FIFO. When several are ready in one
 clock, the check result goes in first, then the queue drain of an ABORT, and
@@ -2541,7 +2560,7 @@ The places where the rule shapes the design:
    * - search power unit (``ppy_search_power``)
      - scale, square, sum and accumulate in four stages, one 16 × 16 square per component in its stage
    * - search command check (``ppy_search_command``)
-     - one 32 × 8 multiply-add a clock, the addend a ninth row of the product's carry-save tree, and the range tests of each result in the clock after it
+     - one 32 × 8 product a clock, registered and then added on a 40-bit accumulator, and the range tests in the clock after each value
    * - search setup and post-passes (``ppy_search_sequencer``, ``ppy_search_post``)
      - one serial multiplier each, eight bits of the operand a clock, with the partial product registered before the add, and phase reduction modulo len by one add or subtract a clock
    * - search snapshot (``ppy_search_snapshot``)

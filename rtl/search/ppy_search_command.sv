@@ -1,12 +1,10 @@
 // ACQ and ABORT intake for the search
 //
-// Commands are checked one at a time. A first stage makes the field checks.
-// An ABORT acts after a second, and an ACQ is decided once a serial
-// multiply-add has formed its coherent interval, its snapshot size and the
-// replica rates of its first and last bins. An accepted ACQ waits in a
-// queue of four until the sequencer takes it, and an ABORT drains the queue
-// with one ABORTED acknowledgment per entry. Every acknowledgment goes
-// through one FIFO, so the order the host sees is the order they were decided.
+// We check one command at a time. An ACQ needs 13 products for its size and
+// rate checks, which share one 32 x 8 multiplier, and an accepted ACQ waits
+// in a queue of four. An ABORT acts two clocks after it is taken and drains
+// the queue. Every acknowledgment goes through one FIFO, so the host sees
+// them in the order they were decided.
 module ppy_search_command
   import ppy_pkg::*;
   import ppy_search_pkg::*;
@@ -41,20 +39,16 @@ module ppy_search_command
 );
 
   localparam int MIN_COHERENT = NUM_LANES + 64;
-  // The accumulator of the ACQ check holds T, N, the last bin's Doppler
-  // word, the products of a Doppler word and the ratio shifted right by 24
-  // and the rates exactly, each below 2^39 in magnitude
-  localparam int CHECK_ACC_W = FREQ_W + BIN_W;
-  // Clocks of the ACQ check after the one it is taken in: T, N, the last
-  // bin's Doppler word, four bytes of the first bin's product, its rate,
-  // four bytes of the last bin's product, its rate, then the decision
+  localparam int CHECK_W = FREQ_W + BIN_W;
+
+  // ACQ check schedule, in clocks after the ACQ is taken
   localparam int STEP_W = 4;
-  localparam logic [STEP_W-1:0] STEP_COHERENT = 4'd1;
-  localparam logic [STEP_W-1:0] STEP_SNAPSHOT = 4'd2;
-  localparam logic [STEP_W-1:0] STEP_LAST_DOPPLER = 4'd3;
-  localparam logic [STEP_W-1:0] STEP_FIRST_BYTE0 = 4'd4;
-  localparam logic [STEP_W-1:0] STEP_FIRST_RATE = 4'd8;
-  localparam logic [STEP_W-1:0] STEP_LAST_BYTE0 = 4'd9;
+  localparam logic [STEP_W-1:0] STEP_LAST_DOPPLER = 4'd1;
+  localparam logic [STEP_W-1:0] STEP_FIRST_BYTE0 = 4'd2;
+  localparam logic [STEP_W-1:0] STEP_COHERENT = 4'd6;
+  localparam logic [STEP_W-1:0] STEP_FIRST_RATE = 4'd7;
+  localparam logic [STEP_W-1:0] STEP_LAST_BYTE0 = 4'd8;
+  localparam logic [STEP_W-1:0] STEP_SNAPSHOT = 4'd12;
   localparam logic [STEP_W-1:0] STEP_LAST_RATE = 4'd13;
   localparam logic [STEP_W-1:0] STEP_DECIDE = 4'd14;
 
@@ -84,11 +78,15 @@ module ppy_search_command
   logic [STEP_W-1:0] step_q;
   logic acq_check;
   logic decide;
-  logic rate_bad_q;
+  logic [FREQ_W-1:0] check_word;
+  logic [BIN_W-1:0] check_factor;
+  logic signed [CHECK_W-1:0] product_q;
+  logic signed [CHECK_W-1:0] addend;
+  logic signed [CHECK_W-1:0] acc_q;
   logic [FREQ_W-1:0] last_doppler_q;
-  logic signed [CHECK_ACC_W-1:0] acc_q;
-  logic signed [CHECK_ACC_W-1:0] acc_next;
+  logic rate_bad_q;
   logic doppler_out;
+  logic [CHECK_W-1:33] rate_high;
   logic rate_out;
 
   // The fields an acknowledgment of the search can set
@@ -189,7 +187,7 @@ module ppy_search_command
     end
   end
 
-  // One command is checked at a time, so all stages share one register
+  // Check register, shared by all stages
   always_ff @(posedge clk) begin
     if (take) begin
       check_q.is_acq <= host_search_cmd.opcode == OP_ACQ;
@@ -202,74 +200,79 @@ module ppy_search_command
           >> fields_in.fold_log);
       check_bins_less_q <= fields_in.bin_count - 1'b1;
     end
-    // T and N from the ACQ check below
-    if (step_q == STEP_SNAPSHOT) check_q.coherent_samples <= acc_q[COHERENT_SAMPLES_W-1:0];
-    if (step_q == STEP_LAST_DOPPLER) check_q.snap_samples <= acc_q[31:0];
+    if (step_q == STEP_FIRST_RATE) check_q.coherent_samples <= product_q[COHERENT_SAMPLES_W-1:0];
+    if (step_q == STEP_LAST_RATE) check_q.snap_samples <= product_q[31:0];
   end
 
-  // ACQ check, one multiply-add a clock on the accumulator:
-  //   step 1       T = (len << log2 s) x tcoh
-  //   step 2       N = T x nnc
-  //   step 3       first + step x (bins - 1), the last bin's Doppler word
-  //   steps 4-7    first x ratio, a byte of the ratio a clock
-  //   step 8       2^32 / s + D x code Doppler, the first bin's rate
-  //   steps 9-12   last x ratio
-  //   step 13      the last bin's rate
-  //   step 14      the decision
-  // A product adds a byte of the ratio times the Doppler word to the sum so
-  // far shifted right by 8, so after the fourth byte the accumulator holds
-  // the product shifted right by 24, and the code Doppler (the product
-  // shifted right by 32) is its upper 32 bits. Each value is kept or tested
-  // in the clock after it is formed, the last rate in the clock of the
-  // decision.
+  // ACQ check
+  //
+  // We register each 32 x 8 product and add it in the next clock to meet the
+  // timing budget. A Doppler word times the ratio is formed a byte of the
+  // ratio at a time, each byte's product added to the sum so far shifted
+  // right by 8, so the code Doppler ends up in the upper 32 bits of the
+  // accumulator. Products by clock after the ACQ is taken:
+  //   1        step x (bins - 1)
+  //   2 to 5   first x ratio, first + step x (bins - 1) added in clock 2
+  //   6        T = (len << log2 s) x tcoh
+  //   7        D x code Doppler of the first bin
+  //   8 to 11  last x ratio
+  //   12       N = T x nnc
+  //   13       D x code Doppler of the last bin
+  //   14       decision
   assign acq_check = step_q != '0;
   assign decide = step_q == STEP_DECIDE;
 
+  // Product operands
   always_comb begin
-    logic [FREQ_W-1:0] word;
-    logic [BIN_W-1:0] factor;
-    logic signed [CHECK_ACC_W-1:0] addend;
     logic [1:0] byte_index;
     logic [FREQ_W-1:0] ratio;
     ratio = check_q.fields.desc.carrier_ratio;
     byte_index = 2'(step_q - ((step_q < STEP_LAST_BYTE0) ? STEP_FIRST_BYTE0 : STEP_LAST_BYTE0));
-    word = acc_q[8+:FREQ_W];
-    factor = BIN_W'(check_q.decimation);
-    addend = CHECK_ACC_W'(1) << (32 - 32'(check_q.fields.spc_log));
     case (step_q)
+      STEP_LAST_DOPPLER: begin
+        check_word   = check_q.fields.step_doppler;
+        check_factor = check_bins_less_q;
+      end
       STEP_COHERENT: begin
-        word = FREQ_W'(check_q.fields.code_len) << check_q.fields.spc_log;
-        factor = check_q.fields.tcoh;
-        addend = '0;
+        check_word   = FREQ_W'(check_q.fields.code_len) << check_q.fields.spc_log;
+        check_factor = check_q.fields.tcoh;
+      end
+      STEP_FIRST_RATE, STEP_LAST_RATE: begin
+        check_word   = acc_q[8+:FREQ_W];
+        check_factor = BIN_W'(check_q.decimation);
       end
       STEP_SNAPSHOT: begin
-        word = acc_q[FREQ_W-1:0];
-        factor = check_q.fields.nnc;
-        addend = '0;
+        check_word   = FREQ_W'(check_q.coherent_samples);
+        check_factor = check_q.fields.nnc;
       end
-      STEP_LAST_DOPPLER: begin
-        word = check_q.fields.step_doppler;
-        factor = check_bins_less_q;
-        addend = CHECK_ACC_W'(signed'(check_q.fields.first_doppler));
-      end
-      STEP_FIRST_RATE, STEP_LAST_RATE: ;
       default: begin
-        word = (step_q < STEP_LAST_BYTE0) ? check_q.fields.first_doppler : last_doppler_q;
-        factor = ratio[8*byte_index+:8];
-        if (step_q == STEP_FIRST_BYTE0 || step_q == STEP_LAST_BYTE0) addend = '0;
-        else addend = acc_q >>> 8;
+        check_word   = (step_q < STEP_LAST_BYTE0) ? check_q.fields.first_doppler : last_doppler_q;
+        check_factor = ratio[8*byte_index+:8];
       end
     endcase
-    acc_next = addend + signed'(word) * signed'({1'b0, factor});
   end
 
-  // A Doppler word outside the signed 32-bit range, a rate outside 0 to 2^33 - 1
-  assign doppler_out = !(&acc_q[CHECK_ACC_W-1:FREQ_W-1] || !(|acc_q[CHECK_ACC_W-1:FREQ_W-1]));
-  assign rate_out = acc_q[CHECK_ACC_W-1:33] != '0;
+  // Accumulator addend
+  always_comb begin
+    if (step_q == STEP_FIRST_BYTE0) addend = CHECK_W'(signed'(check_q.fields.first_doppler));
+    else if (step_q == STEP_FIRST_BYTE0 + 1'b1 || step_q == STEP_LAST_BYTE0 + 1'b1) addend = '0;
+    else addend = acc_q >>> 8;
+  end
+
+  // Range tests
+  //
+  // The last bin's Doppler word is tested in clock 3, the first rate in clock
+  // 8 and the last rate in the decision. We add 2^32 / s to bits 30 and up of
+  // the rate product only, because the bits below cannot change the test.
+  assign doppler_out = !(&acc_q[CHECK_W-1:FREQ_W-1] || !(|acc_q[CHECK_W-1:FREQ_W-1]));
+  assign rate_high = (CHECK_W - 33)'((product_q[CHECK_W-1:30] +
+      (CHECK_W - 30)'(3'd4 >> check_q.fields.spc_log)) >> 3);
+  assign rate_out = rate_high != '0;
 
   always_ff @(posedge clk) begin
-    acc_q <= acc_next;
-    if (step_q == STEP_FIRST_BYTE0) begin
+    product_q <= signed'(check_word) * signed'({1'b0, check_factor});
+    acc_q <= addend + product_q;
+    if (step_q == STEP_FIRST_BYTE0 + 1'b1) begin
       last_doppler_q <= acc_q[FREQ_W-1:0];
       rate_bad_q <= doppler_out;
     end
@@ -278,13 +281,13 @@ module ppy_search_command
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) step_q <= '0;
-    else if (take_acq) step_q <= STEP_COHERENT;
+    else if (take_acq) step_q <= STEP_LAST_DOPPLER;
     else if (decide) step_q <= '0;
     else if (acq_check) step_q <= step_q + 1'b1;
   end
 
-  // Decision: an ABORT or an unknown opcode after the second stage, an ACQ
-  // after its rate check, with the checks in the order of the specification
+  // Decision, with the checks in the order of the specification. An ABORT or
+  // an unknown opcode is decided after the second stage.
   always_comb begin
     if (check_q.status != ACK_OK || !check_q.is_acq) status2 = check_q.status;
     else if (check_q.coherent_samples < COHERENT_SAMPLES_W'(MIN_COHERENT)) status2 = ACK_BAD_TCOH;
@@ -322,11 +325,11 @@ module ppy_search_command
   assign abort_now = check2_valid_q && check_q.is_abort;
   assign queue_push = decide && status2 == ACK_OK;
 
-  // One command in the check at a time, and room for the most
-  // acknowledgments one command can cause (an ABORT with a full queue). The
-  // ready is a register, so it is formed from the next values of its terms.
-  // An ACQ keeps it low until its decision, so the next command can be taken
-  // in the clock after it.
+  // Command ready
+  //
+  // The ready is a flop, so we form it from the next values of its terms. It
+  // also waits for room for the most acknowledgments one command can cause
+  // (an ABORT with a full queue).
   assign abort_drain_next = abort_now || (abort_drain_q && !(queue_count_q == '0 ||
       (queue_count_q == QUEUE_COUNT_W'(1) && queue_pop)));
   assign ack_count_next = ack_count_q + ACK_COUNT_W'(ack_push) - ACK_COUNT_W'(ack_pop);
@@ -352,11 +355,12 @@ module ppy_search_command
     return ack;
   endfunction
 
-  // The check result goes first, then the queue drain, then the sequencer.
-  // The sequencer holds its acknowledgment until it is taken. The check
-  // result always finds room: the ready asked for at most one entry in use,
-  // and while an ACQ is checked the sequencer can add only the one
-  // acknowledgment of each ACQ that is running or queued, five at most.
+  // Check result first, then queue drain, then sequencer
+  //
+  // The sequencer holds its acknowledgment until it gets in. The check result
+  // always finds room, because at most one entry was in use when the command
+  // was taken and the sequencer adds at most one for each ACQ running or
+  // queued, five in all.
   assign check_ack = (check2_valid_q && !check_q.is_acq) || (decide && status2 != ACK_OK);
   assign drain_ack = abort_drain_q && queue_count_q != '0;
   assign sequencer_ack_taken = sequencer_ack && !check_ack && !drain_ack &&
@@ -444,8 +448,10 @@ module ppy_search_command
   assign ack_head = ack_fresh_q ? ack_entry_q : ack_read_data;
 
   always_ff @(posedge clk) begin
-    if (ack_pop) search_host_ack <= make_ack(ack_head.cmd_id, ack_head.opcode, ack_head.status,
-                                             ack_head.detail);
+    if (ack_pop)
+      search_host_ack <= make_ack(
+          ack_head.cmd_id, ack_head.opcode, ack_head.status, ack_head.detail
+      );
   end
 
   // Queue

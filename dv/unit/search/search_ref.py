@@ -19,9 +19,9 @@ SIN = [COS[(i - 8) % 32] for i in range(32)]
 ACK = dict(OK=0x00, BAD_DESCRIPTOR=0x12, BAD_CODE=0x13, BAD_TCOH=0x14, BAD_STATE=0x18,
            BUSY=0x1b, BAD_RATE=0x1d, ABORTED=0x1e, CAPTURE_ERROR=0x1f, BAD_SEARCH=0x21)
 CHECK_STATUSES = ('BAD_DESCRIPTOR', 'BAD_CODE', 'BAD_TCOH', 'BAD_SEARCH', 'BAD_RATE')
-# Clocks from the handshake of a command to its decision, the queue write of an accepted ACQ
-# or the acknowledgment of the check, as the microarchitecture gives them: the products and
-# the rate check of an ACQ, one multiply-add a clock, and the two stages of an ABORT
+# Clocks from the handshake of a command to its decision (the queue write of an accepted ACQ
+# or the acknowledgment of the check). An ACQ is decided in the clock after the last of its 13
+# products, and an ABORT passes two stages.
 ACQ_CHECK_CLOCKS = 14
 ABORT_CHECK_CLOCKS = 2
 
