@@ -635,10 +635,10 @@ samples a requirement of the correlator. All codes the requirements name
 have a period of at least 1 ms (40,920 samples), and the specification has
 TRK reject a code rate above len × 2\ :sup:`22` (``BAD_RATE``) for this
 reason. The channel manager makes that check on the exact rate before the
-TRK propagation. The loops keep the same limit on every code rate word
+TRK propagation. The loops apply the same limit to every code rate word
 they write, so a DLL update cannot shorten the period below a block
-either. Each dump carries the code length (``code_len``) for this, taken
-from the code configuration in force for the interval.
+either. For this, each dump carries the code length (``code_len``) of the
+code configuration in force for its interval.
 
 ``make test-correlator`` runs the unit against a per-sample model of the
 tracking arithmetic written from the specification, four runs at 4
@@ -686,8 +686,8 @@ Dump queue and state
 ~~~~~~~~~~~~~~~~~~~~
 
 Dumps queue in a ``ppy_ram_1r1w`` FIFO of ``NUM_CHANNELS`` entries of 609
-bits (``dump_t``, with the code length for the code rate limit), one
-block's worth, and the correlator is not held off. Filter state
+bits (``dump_t``), one block's worth, and the correlator is not held off.
+Filter state
 lives in a second ``ppy_ram_1r1w`` of ``NUM_CHANNELS`` entries of 289 bits
 (``loop_state_t``: the three 64-bit integrators, the last carrier word, the
 low 24 bits of the last epoch time, the stored prompt for the FLL, a valid
@@ -761,9 +761,9 @@ results in one clock.
 ``make synth-unit UNIT=ppy_loops UNIT_CHANNELS=8 UNIT_LANES=64`` gives
 39,050 cells with the dump FIFO and the state in 21 RAM macros, and a worst
 setup slack of +662.3 ps at the slow corner on the synthesized netlist.
-Before the code rate limit it gave 38,965 cells in 20 macros and +536.1 ps.
+Without the code rate limit it gave 38,965 cells in 20 macros and +536.1 ps.
 The 14 bits of the code length take the dump FIFO from 13 macros of 46
-bits to 14 at this size. The worst path still ends at the normalize shift
+bits to 14 at this size. The worst path ends at the normalize shift
 amount, after the largest of four magnitudes in the adder's second stage,
 and the clamp is not among the 20 worst paths.
 ``make synth-unit UNIT=ppy_loops`` gave 39,024 cells in 15 macros and
@@ -780,19 +780,19 @@ interval ratios exactly one. The ratio operation runs the CORDIC in its
 ratio form on the two mantissas and adds the exponent difference of the two
 lengths when it writes the result.
 
-The code rate word is clamped to 1 and *W*\ :sub:`max` = min(2\ :sup:`31` - 1,
-len × 2\ :sup:`22`) in the last stage of the adder, after the add of
-*C*' and the proportional term. Only the word written to
-``R_CODE_WORD`` is limited, and *C*' goes back to the state as it is. The
+The last stage of the adder clamps the code rate word to 1 and
+*W*\ :sub:`max` = min(2\ :sup:`31` - 1, len × 2\ :sup:`22`), after the
+add of *C*' and the proportional term. Only the word written to
+``R_CODE_WORD`` is limited, and *C*' goes back to the state unchanged. The
 length is the dump's ``code_len``, read in place like the other dump
-fields. A code of 512 chips or more leaves only 2\ :sup:`31` - 1, which the
-signed high word of the sum can never exceed, so the stage compares only
-for shorter codes. There len × 2\ :sup:`22` has 22 low zero bits, and
-the comparison is one of 9 bits with the 22 low bits of the word ORed, not
-a wide add. A length of 0, which TRK never admits, gives the word 1.
-Note that a rate pushed past 2\ :sup:`31` - 1 wraps the 64-bit sum modulo
-2\ :sup:`64`, as the specification has it, and the word then becomes 1, so
-a channel at the top of the admitted range has no room above it.
+fields. The signed high word of the sum never exceeds 2\ :sup:`31` - 1,
+so the stage compares only for codes shorter than 512 chips. Their limit
+len × 2\ :sup:`22` has 22 low zero bits, and we compare 9 bits and OR the
+22 low bits of the word instead of using a wide add. A length of 0, which
+TRK never admits, gives the word 1. Note that a rate pushed past
+2\ :sup:`31` - 1 wraps the 64-bit sum modulo 2\ :sup:`64`, as the
+specification has it, and the word then becomes 1. A channel at the top
+of the admitted range therefore has no room above it.
 
 The truncated-dump term S(*R*', q) is formed from the stored rate *R*
 rather than from *R*', early in the program while the CORDIC works on the
@@ -844,12 +844,12 @@ within 10,000 clocks of its arrival.
 
 ``make test-loops`` also checks all outputs bit-exactly against a C++
 model written from the specification and measures the loop noise
-bandwidths. The random dumps draw code lengths below 512 chips and around
-512, so the code rate limit applies to many of their words. A directed
-case starts channels of 64 and 511 chips at exactly len × 2\ :sup:`22`,
-pushes the rate up and down with a DLL error, and checks against a
-16,383-chip channel with the same dumps that the word is the smaller of the
-unlimited word and *W*\ :sub:`max`. A 512-chip channel above
+bandwidths. The random dumps draw code lengths below and around 512
+chips, so the code rate limit applies to many of their words. A directed
+case starts channels of 64 and 511 chips at exactly len × 2\ :sup:`22`
+and pushes the rate up and down with a DLL error. It runs the same dumps
+on a 16,383-chip channel and checks that each limited word is the smaller
+of that channel's word and *W*\ :sub:`max`. A 512-chip channel above
 511 × 2\ :sup:`22` must follow the unlimited word. The measured figures
 are in the Measured loop behaviour table of the specification.
 
@@ -1654,21 +1654,22 @@ running unit's and the first word, so a shadow sub-stream is at most the
 tenth grant and has its word by *c* + 29, still 32 clocks early. A preload
 therefore waits for words only at its start.
 
-The rate check of an ACQ keeps every rate below 2\ :sup:`33`, so no stream
-moves two chips or more in a sample, whatever its spc, and the carry of a
-step is 0, 1 or 2. At the fastest admitted rate a sub-stream crosses a word
-every 33 samples or more, so the eight sub-streams of both units need at
-most one word every 4 clocks in all, against the 48 clocks in 64 in which
-the search has the port. A running sub-stream enters a new word at chip 0 or
-1 of it and reaches chip 62, where it needs the next word, no earlier than
-*c* + 31, 7 clocks after that word is there. A shadow sub-stream has its
-word by *c* + 29, and a late one would only make it step later. The unit
-test runs searches at *R* = 2\ :sup:`33` - 1 on codes of 1 to 4 chips and,
-with fold 4, on a 1,020-chip code and at *T* = ``NL`` + 64, and in each the
-replay never waits. At *T* = ``NL`` + 64 with fold 4 the fresh preload at
-that rate is done 29 clocks before the pass boundary at 64 lanes and 27
-clocks before it at 512 lanes (``make search-targets``), against 29 and 28
-at the nominal rate.
+Because the rate check of an ACQ keeps every rate below 2\ :sup:`33`, a
+stream moves less than two chips a sample at any spc, and the carry of a
+step is 0, 1 or 2. At the fastest admitted rate a sub-stream crosses a
+word at most once in 33 samples. The eight sub-streams of both units then
+need at most one word every 4 clocks in all, and the search has the port in
+48 clocks of every 64. A running sub-stream enters a new word at its chip 0
+or 1 and needs the next word at chip 62. It reaches that chip no earlier
+than *c* + 31, 7 clocks after the word is there. A shadow sub-stream has
+its word by *c* + 29, and a late word would only delay its step.
+
+The unit test runs searches at *R* = 2\ :sup:`33` - 1 on codes of 1 to 4
+chips, and with fold 4 on a 1,020-chip code and at *T* = ``NL`` + 64. The
+replay never waits in any of them. At *T* = ``NL`` + 64 with fold 4 and
+this rate, the fresh preload is done 29 clocks before the pass boundary at
+64 lanes and 27 clocks before it at 512 lanes (``make search-targets``),
+against 29 and 28 at the nominal rate.
 
 A fresh preload takes its first words (two for each used sub-stream) and
 then one value a clock, and it is done one clock after it is primed. It
@@ -1825,20 +1826,20 @@ within their depths, the running replica is primed at every replayed
 sample, the shadow is completely preloaded at each swap and every pass
 starts at a swap, the scanner never reads the bank being summed, and
 post-passes start and end with the lane array idle and are never scanned.
-It also holds that every rate loaded into a replica stream that a pass uses
-(``preload_rate`` of a main pass, ``post_rate`` of a post-pass stream) and
-every rate the scanner takes (``scan_rate``) lies in 0 to
-2\ :sup:`33` - 1, and that every chip carry formed for a step is 0, 1 or 2:
-those of the used replica sub-streams in the clock after a fresh load and
-in each step, and the scanner's for its next cell and for the start of a
-bin. The bind takes the carries from ``u_replica`` and ``u_peaks`` by
-hierarchical reference.
+It also holds every rate in 0 to 2\ :sup:`33` - 1 that is loaded into a
+replica stream a pass uses (``preload_rate`` of a main pass, ``post_rate``
+of a post-pass stream) or taken by the scanner (``scan_rate``). Every chip
+carry formed for a step must be 0, 1 or 2. This covers the used replica
+sub-streams in the clock after a fresh load and in each step, and the
+scanner's carries for its next cell and for the start of a bin. The bind
+takes the carries from ``u_replica`` and ``u_peaks`` by hierarchical
+reference.
 
 ``make test-search`` runs the unit at 64 lanes against a NumPy reference
-written from the specification (``dv/unit/search/search_ref.py``), which
-checks every record, acknowledgment and handoff lookup, the clocks from the
-handshake of each command to its decision (14 for an ACQ, 2 for an ABORT),
-and for the searches at extreme rates that the replay never waits, and all
+written from the specification (``dv/unit/search/search_ref.py``). It checks
+every record, acknowledgment and handoff lookup, and the clocks from the
+handshake of each command to its decision as given under Commands. For the
+searches at extreme rates it also checks that the replay never waits. All
 871 checks pass. The testbench plays the correlator's heaviest use of the
 primary code table throughout (a prime every 136 clocks and a code at just
 under half a chip a sample), with the code memory's own checker bound. The
@@ -1851,12 +1852,10 @@ must still match. The rate check is tried at both limits of the rate and of
 the Doppler word, at the first and at the last bin, with rising and falling
 sweeps, and on 40 random ACQs within a few Doppler units of a limit. A
 refused ACQ between a search and a reuse of its snapshot must leave the
-reuse its snapshot. Searches at *R* = 2\ :sup:`33` - 1 run on codes of 1 to
-4 chips and, with fold 4, on a 1,020-chip code and at *T* = ``NL`` + 64.
-``make search-targets`` measures the targets at 512 lanes and then runs
-searches at *T* = ``NL`` + 64 with fold 2 and 4, the last of them at *R* =
-2\ :sup:`33` - 1, and on a 513-chip code. Its last figures are in the Passes
-and cycles section of the specification.
+snapshot to the reuse. ``make search-targets`` measures the targets at 512
+lanes and then runs searches at *T* = ``NL`` + 64 with fold 2 and 4, the
+last of them at *R* = 2\ :sup:`33` - 1, and on a 513-chip code. Its last
+figures are in the Passes and cycles section of the specification.
 
 Host
 ----
@@ -1921,10 +1920,10 @@ commands itself:
      - none
      - answered ``BAD_OPCODE`` by the dispatcher
 
-The search is ready again 15 clocks after an ACQ and a few clocks after an
-ABORT, whatever it is running, so an ACQ never holds a tracking command
-behind it for long. With the command in the dispatcher, 17 pushes are taken
-before the first refusal.
+The search takes the next command as soon as it has decided the one before
+(Search, Commands), whatever it is running, so an ACQ never holds a tracking
+command behind it for long. With the command in the dispatcher, 17 pushes
+are taken before the first refusal.
 
 Acknowledgments from the manager, the search and the dispatcher are turned
 into ACK records by ``ppy_host_ack``, which serves waiting inputs round
@@ -2259,10 +2258,9 @@ Host and search
      - snapshot state for ``STATUS`` and the ``ACQ_DONE`` event
 
 Flow control is valid and ready. The search takes one command at a time and
-only while its acknowledgment FIFO has room, so the dispatcher waits for its
-check, 15 clocks from an ACQ to the next command and a few clocks after an
-ABORT. ``search_host_acq_done`` is a one-clock pulse in the clock the
-REC_ACQ record is first presented.
+only while its acknowledgment FIFO has room, so the dispatcher waits while
+the search checks the command before. ``search_host_acq_done`` is a
+one-clock pulse in the clock the REC_ACQ record is first presented.
 
 Channel manager and search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

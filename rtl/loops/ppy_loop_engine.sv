@@ -567,11 +567,12 @@ module ppy_loop_engine
   logic        [30:0] rate_limit;
   logic               rate_over;
 
-  // The code rate word is at most min(2^31 - 1, len << 22). A code of 512
-  // chips or more is held at 2^31 - 1 by the word's sign alone, and for a
-  // shorter one the limit has zeros in its low 22 bits, so the comparison is
-  // a 9-bit one with the low bits ORed. The length is read in place. A length
-  // of 0, which TRK never admits, gives the word 1.
+  // Code rate limit, min(2^31 - 1, len << 22)
+  //
+  // The signed high word never exceeds 2^31 - 1, so only codes below 512
+  // chips need a compare. Their limit has 22 low zero bits, and we compare 9
+  // bits and OR the low bits instead of using a wide add. A length of 0,
+  // which TRK never admits, gives the word 1.
   assign rate_limited = (start_code_len[CHIP_W-1:9] == '0);
   assign rate_limit = {start_code_len[8:0], 21'd0, start_code_len[8:0] == '0};
   assign rate_over = rate_limited && ((high_word[30:22] > start_code_len[8:0]) ||

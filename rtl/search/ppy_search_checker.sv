@@ -45,8 +45,7 @@ module ppy_search_checker
     input logic [1:0] fold_log,
     input logic    bank_done,
     input logic [RATE_W-1:0] scan_rate,
-    // Chip carries as they are formed: each sub-stream of both replica
-    // units (unit u, sub-stream m at bits 8u + 2m), and the peak scanner's
+    // Chip carries, replica unit u sub-stream m at bits 8u + 2m
     input logic [1:0] replica_step,
     input logic [1:0] replica_settle,
     input logic [MAX_FOLD-1:0] replica_used,
@@ -112,11 +111,10 @@ module ppy_search_checker
   multiplier_apart :
   assert property (!(sequencer_mul_start && post_mul_start));
 
-  // Every rate lies in 0 to 2^33 - 1, which the ACQ rate check ensures, so
-  // a stream moves forward by less than two chips a sample. The rates are
-  // 34 bits wide, so that is the top bit clear. Main passes load every
-  // sub-stream with the bin's rate, a post-pass loads each stream with its
-  // own, and only the streams it uses matter.
+  // Rates below 2^33 (top bit clear)
+  //
+  // A post-pass loads each stream with its own rate, and we check only the
+  // streams it uses.
   main_rate_in_range :
   assert property (preload_fresh && !post_active |-> !preload_rate[RATE_LIMIT_BIT]);
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_post_rate
@@ -127,10 +125,7 @@ module ppy_search_checker
   scan_rate_in_range :
   assert property (bank_done && !post_active |-> !scan_rate[RATE_LIMIT_BIT]);
 
-  // A step moves at most two chips: every carry that a used sub-stream
-  // forms, in the clock after a fresh load or in a step, and every carry
-  // that the scanner forms for its next cell or the start of a bin, is 0, 1
-  // or 2.
+  // Chip carries of 0, 1 or 2
   for (genvar unit = 0; unit < 2; unit++) begin : g_replica_carry
     for (genvar sub = 0; sub < MAX_FOLD; sub++) begin : g_sub
       replica_carry_at_most_two :

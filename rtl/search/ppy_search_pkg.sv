@@ -96,8 +96,8 @@ package ppy_search_pkg;
   endfunction
 
   // Chip moved on by 0, 1 or 2 modulo len. Both sums and their wraps are
-  // formed side by side, so the step is one short add and a select. The ACQ
-  // rate check keeps every rate below 2^33, so a carry of 3 never comes.
+  // formed side by side, so the step is one short add and a select. A carry
+  // of 3 cannot occur, because the ACQ rate check keeps every rate below 2^33.
   function automatic logic [CHIP_W-1:0] step_chip(logic [CHIP_W-1:0] chip, logic [1:0] increment,
                                                   logic [CHIP_W-1:0] len);
     logic [  CHIP_W:0] plus_one;
