@@ -15,7 +15,9 @@ manager, loops and search, were reviewed once more, and the rows marked R5
 are what that review found. It showed no fault in the RTL's logic or
 arithmetic. The replica streams were then changed to hold the first code
 word and to open a pass only on a complete preload, and a review of that
-plan gave the rows marked R6.
+plan gave the rows marked R6. The ACQ rate check and the loops' limit on
+the code rate word then closed R6-2 and a code period shorter than a
+block, and a review of those two changes gave the rows marked R7.
 
 .. list-table::
    :header-rows: 1
@@ -386,9 +388,16 @@ plan gave the rows marked R6.
        a word that the primed rule did not ask for, and a large negative
        Doppler moves the stream backwards to the wrong word.
      - high for admitted settings that no real signal reaches
-     - None yet. A check of the first and last bin's rate against two chips
-       a sample would close it. Listed in the known issues.
-     - None.
+     - The ACQ is refused ``BAD_RATE`` when a bin's Doppler word leaves the
+       signed 32-bit range or its rate leaves 0 to 2\ :sup:`33` - 1, so a
+       stream moves forward by less than two chips a sample. The command
+       checker tests the first and the last bin on a serial multiply-add.
+     - ``tb-acq_rate_limit`` and ``tb-acq_rate_limit_full`` (the rates
+       above, both edges of each limit, last-bin and wrapping sweeps,
+       refused ACQs that change no state), ``make test-search`` (the limits,
+       the check latency and the fastest admitted rate on codes of 1 to 4
+       chips), the rate and carry assertions of the search checker, and
+       ``tb-random_rates1`` and ``tb-random_rates2``.
    * - R6-3
      - The plan said a sub-stream asks for its next word in the clock after
        it moves into a new word. A copy for the next group of a bin taken
@@ -418,3 +427,83 @@ plan gave the rows marked R6.
      - low
      - None yet. Listed in the known issues.
      - The testbench's model checks the cycle count within a window.
+   * - R7-1
+     - A refined Doppler word can leave the signed 32-bit range (two bins
+       from 0x4000_0000 with step 0x3FFF_FFFF, refined at +3/8 step in bin
+       1), and the specification did not say whether it wraps, so the TRK
+       handoff from that peak could be accepted or refused ``BAD_RATE``.
+     - medium
+     - The specification now states that the refined word wraps modulo
+       2\ :sup:`32`, as the design and the model compute it.
+     - None drives a refined word past the range.
+   * - R7-2
+     - A 1-chip code at 1.5 chips a sample crosses the code end twice in one
+       replica step, which a single subtraction of len would get wrong.
+     - medium
+     - None needed. The chip step returns chip 0 for a 1-chip code, and for
+       2 chips or more one subtraction is enough.
+     - ``make test-search`` runs the fastest admitted rate on codes of 1, 2,
+       3 and 4 chips against its reference.
+   * - R7-3
+     - The plan had no hardware for the new check, which needs two
+       32 × 32 products and two decimation products, and the search's
+       shared multiplier is busy during the main passes.
+     - medium
+     - A multiply-add of its own in the command checker, 32 × 8 a clock
+       with the product registered, decides an ACQ in 14 clocks. The
+       specification gives the dispatcher's wait as 15 clocks for an ACQ.
+     - ``make test-search`` checks that every ACQ is decided in 14 clocks
+       and every ABORT in 2, and ``tb-acq_rate_limit`` pushes refused ACQs
+       behind a running search.
+   * - R7-4
+     - At the new limit a code period is exactly 1,024 samples, so every
+       epoch can fall on sample 0 of a block, inside the lookahead of the
+       slot before it, and periods of 1,025 to 1,055 samples put a second
+       wrap in one slot's generated range. Swaps at such epochs had never
+       been run.
+     - medium
+     - None needed. Swaps, truncation, the sync restart and wipe and
+       LATCH at these epochs all match the specification.
+     - ``tb-block_start_epochs``, ``tb-block_start_epochs_full``,
+       ``tb-block_start_epochs_s2`` and ``tb-block_start_epochs_dll``
+       (epochs on samples 0, 1 and 1,023, periods of 1,025, 1,030 and 1,055
+       samples, a live DLL at the limit).
+   * - R7-5
+     - The plan's dump carried no code length, so the loops could not form
+       the limit.
+     - low
+     - The dump carries ``code_len`` from the code configuration in force
+       for the interval, and the loop engine clamps the word in the last
+       stage of its adder.
+     - ``make test-loops-main`` (64- and 511-chip channels at the limit,
+       pushed up and down, and a 512-chip channel above 511 × 2\ :sup:`22`),
+       ``tb-trk_rate_limit`` and ``tb-trk_rate_limit_full``.
+   * - R7-6
+     - The width of the sum inside the code rate clamp was not stated. A
+       sum past 2\ :sup:`63` clamps to the limit if taken exactly but to 1
+       if it wraps.
+     - low
+     - The specification now states the wrap modulo 2\ :sup:`64`, as the
+       design and the model compute it. A word within the DLL's reach of
+       2\ :sup:`31` - 1 can therefore fall to 1, which is listed in the
+       known issues.
+     - None.
+   * - R7-7
+     - The specification does not say whether the old task writes a last
+       dump when its closing epoch is the first sample of the block in
+       which a TRK starts the new task on a running channel.
+     - low
+     - None yet. Listed in the known issues.
+     - None. ``tb-block_start_epochs`` stops and re-tasks a channel whose
+       epochs fall on sample 1, not sample 0.
+   * - R7-8
+     - The plan's read budget of the replica streams was argued at about
+       one chip a sample only. At almost two chips a sample the slack is
+       a few clocks.
+     - low
+     - None needed. At the fastest admitted rate a running sub-stream's
+       next word arrives 7 clocks before it is needed, and at the shortest
+       coherent interval the preload ends 29 clocks early at 64 lanes and
+       27 at 512 lanes. The microarchitecture gives these figures.
+     - ``make test-search`` and ``make search-targets`` run the fastest
+       admitted rate.

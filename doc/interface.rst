@@ -678,8 +678,9 @@ search checks them and acknowledges them as the Search section describes, so
 an accepted ACQ is acknowledged only when its capture ends, and an ACQ that
 finds the search queue full is acknowledged ``BUSY``. The dispatcher holds an
 ACQ or ABORT only while the search is still checking the previous one, which
-takes a few clocks and never depends on a running search. ACQ, ABORT and
-LATCH acknowledgments carry channel 0 and generation 0. SYNC goes to the
+takes 15 clocks for an ACQ and 3 for an ABORT and never depends on a
+running search. ACQ, ABORT and LATCH acknowledgments carry channel 0 and
+generation 0. SYNC goes to the
 channel manager like TRK once its channel is below ``NUM_CHANNELS``
 (``BAD_CHANNEL``), and the manager makes the other checks listed in
 Secondary code synchronization.

@@ -187,9 +187,10 @@ with the flop count unchanged; we have not found where the combinational
 cells come from. The two search rows are of the lane array with the power
 banks in macros, but before the rest of the search was cut down, so they
 serve for the cost of a lane only. On this release's RTL the 64-lane run
-gives 125,183 cells and +482.8 ps, against 122,947 cells and +490.7 ps for
-the previous release's search, so the held first code word and the
-preload handshake of the replica cost about 2,200 cells. The 48-channel loops run
+gives 126,019 cells and +769.1 ps, against 125,183 cells and +482.8 ps for
+the previous release's search, whose worst path was the coherent interval
+product of the command checker. The ACQ rate check now forms that product
+on its own registered multiplier. The 48-channel loops run
 and the two channel manager runs predate the TMBOC changes, which add one
 constant to the loops and one flop a channel to the manager.
 
@@ -390,15 +391,6 @@ the previous release's RTL and run outside CI.
   pushed past it, and the word written then falls to 1. The loops' own
   limit of len × 2²² keeps every code shorter than 512 chips clear of this,
   and no test drives a longer code there.
-- The search replica steps at most two chips a snapshot sample, and the
-  ACQ checks put no limit on the replica rate. A descriptor and Doppler
-  range that give more than two chips a sample (for example spc 1, 63 input
-  samples a chip, ratio 0xFFFF_FFFF and a first Doppler word of
-  0x0800_0000, about 2.97 chips a sample) get a wrong replica without an
-  error. A negative rate (a large negative code Doppler) moves the stream
-  backwards, where the word after the current one is the wrong word. The
-  read budget of the replica streams also assumes below two chips a sample.
-  Real signals stay within a few millionths of a chip of 1 / spc.
 - The search cycle target is met at the measured setting (`make
   search-targets`: 1,023 chips, spc 2, 21 bins, +2.33%), but the part of
   a search that the pass formula does not count (the refinement pass of
@@ -416,6 +408,9 @@ the previous release's RTL and run outside CI.
   that no peak is valid.
 - Secondary correlation takes ceil(Ns / 16) × (Ns + 16) clocks, 205,208 for
   1,800 bits, where the plan counted Ns² / 16 (202,500).
+- The specification does not say whether a running channel's old task
+  writes a last dump when its closing code epoch is the first sample of the
+  block in which a TRK starts the new task. No test places an epoch there.
 - The ingress FIFO-full path cannot be reached from the ports.
 - The search's answer to a handoff lookup by tag comes from a RAM through a
   select, so it is one more search output that is not driven straight from a
