@@ -17,6 +17,9 @@ DEFAULT_GROUPS = [
     "host_cg",
     "reset_cg",
     "landing_cg",
+    "rate_cg",
+    "trk_limit_cg",
+    "loop_limit_cg",
 ]
 ANONYMOUS_PREFIX = "__vlAnonCG_"
 

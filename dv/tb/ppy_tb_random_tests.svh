@@ -30,6 +30,19 @@ typedef enum int {
   FaultFeReset
 } ppy_tb_random_fault_e;
 
+// What an ACQ of +rate_edges aims at. The end-bin intents refuse one end bin only.
+typedef enum int {
+  RateInsideHigh,
+  RateOutsideHigh,
+  RateInsideLow,
+  RateOutsideLow,
+  RateEndBinHigh,
+  RateEndBinLow,
+  RateWrapHigh,
+  RateWrapLow,
+  RateDopplerEdge
+} ppy_tb_random_rate_e;
+
 // Bus timing and reader behaviour, drawn once a run
 class ppy_tb_random_profile;
   rand int unsigned axil_delay;
@@ -301,6 +314,30 @@ class ppy_tb_random_coverage;
   localparam int ActivityBurst = 5;
   localparam int ActivityRegister = 6;
 
+  localparam int RateNearHigh = 0;
+  localparam int RateNearLow = 1;
+  localparam int RateDopplerLimit = 2;
+  localparam int RateInside = 3;
+  localparam int RateHigh = 4;
+  localparam int RateNegative = 5;
+  localparam int RateWrap = 6;
+
+  localparam int BinsNone = 0;
+  localparam int BinsSingle = 1;
+  localparam int BinsFirst = 2;
+  localparam int BinsLast = 3;
+  localparam int BinsSeveral = 4;
+
+  localparam int AnswerAccepted = 0;
+  localparam int AnswerBusy = 1;
+  localparam int AnswerBadRate = 2;
+  localparam int AnswerEarlier = 3;
+
+  localparam int LengthShort = 0;
+  localparam int LengthMid = 1;
+  localparam int Length256 = 2;
+  localparam int LengthLong = 3;
+
   covergroup command_cg with function sample (int opcode, int state, int outcome);
     opcode_cp: coverpoint opcode {
       bins acq = {OP_ACQ};
@@ -492,7 +529,63 @@ class ppy_tb_random_coverage;
     kind_landing: cross kind_cp, landing_cp;
   endgroup
 
-  function new();
+  // ACQ rate check of +rate_edges
+  covergroup rate_cg with function sample (int verdict, int bins_out, int answer);
+    verdict_cp: coverpoint verdict {
+      bins near_high = {RateNearHigh};
+      bins near_low = {RateNearLow};
+      bins doppler_limit = {RateDopplerLimit};
+      bins inner = {RateInside};
+      bins high = {RateHigh};
+      bins negative = {RateNegative};
+      bins wrap = {RateWrap};
+    }
+    bins_cp: coverpoint bins_out {
+      bins none = {BinsNone};
+      bins single = {BinsSingle};
+      bins first = {BinsFirst};
+      bins last = {BinsLast};
+      bins several = {BinsSeveral};
+    }
+    answer_cp: coverpoint answer {
+      bins accepted = {AnswerAccepted};
+      bins busy = {AnswerBusy};
+      bins bad_rate = {AnswerBadRate};
+      bins earlier = {AnswerEarlier};
+    }
+  endgroup
+
+  // TRKs near the code rate limit len x 2^22, by rate minus the limit
+  covergroup trk_limit_cg with function sample (int offset, int length_class, int answer);
+    offset_cp: coverpoint offset {
+      bins below = {[-64 : -1]};
+      bins at_limit = {0};
+      bins above = {[1 : 64]};
+    }
+    length_cp: coverpoint length_class {
+      bins short_code = {LengthShort};
+      bins mid_code = {LengthMid};
+      bins code_256 = {Length256};
+      bins long_code = {LengthLong};
+    }
+    answer_cp: coverpoint answer {
+      bins accepted = {AnswerAccepted};
+      bins bad_rate = {AnswerBadRate};
+      bins earlier = {AnswerEarlier};
+    }
+  endgroup
+
+  // Dumps that carry the limit as the code rate word after a loop update
+  covergroup loop_limit_cg with function sample (int length_class);
+    length_cp: coverpoint length_class {
+      bins short_code = {LengthShort};
+      bins mid_code = {LengthMid};
+      bins code_256 = {Length256};
+      bins long_code = {LengthLong};
+    }
+  endgroup
+
+  function new(bit rate_groups = 0);
     command_cg = new();
     status_cg = new();
     swap_cg = new();
@@ -503,6 +596,26 @@ class ppy_tb_random_coverage;
     host_cg = new();
     reset_cg = new();
     landing_cg = new();
+    if (rate_groups) begin
+      rate_cg = new();
+      trk_limit_cg = new();
+      loop_limit_cg = new();
+    end
+  endfunction
+
+  static function int answer_of(int status);
+    case (status)
+      ACK_OK, ACK_BAD_STATE, ACK_ABORTED, ACK_CAPTURE_ERROR: return AnswerAccepted;
+      ACK_BUSY: return AnswerBusy;
+      ACK_BAD_RATE: return AnswerBadRate;
+      default: return AnswerEarlier;
+    endcase
+  endfunction
+
+  static function int length_class(int length);
+    if (length < 128) return LengthShort;
+    if (length < 256) return LengthMid;
+    return length == 256 ? Length256 : LengthLong;
   endfunction
 
   static function int outcome_of(int status);
@@ -536,6 +649,31 @@ class ppy_tb_test_random extends ppy_tb_search_test;
   int unsigned drop_pushes;
   bit show_commands;
   bit full_waits;
+
+  // Rate limits, drawn only with +rate_edges and from their own generator
+  localparam int ShortSlotBase = 5;
+  localparam int NumShortCodes = 3;
+  localparam int DescRateTrk = 2;
+  localparam int DescRateTrkBoc = 4;
+  bit rate_edges;
+  ppy_tb_rng rate_rng;
+  int rate_acq_descriptors[2] = '{0, 1};
+  int short_length[NumShortCodes];
+  bit short_codes[NumShortCodes][];
+  bit [31:0] trk_ratio[2];
+  int rate_verdict_of[int];
+  int rate_bins_of[int];
+  int trk_offset_of[int];
+  int trk_length_of[int];
+  int limit_gen[int][$];
+  int limit_len_queue[int][$];
+  int limit_len[int];
+  int unsigned rate_acqs;
+  int unsigned rate_refusals;
+  int unsigned rate_trks;
+  int unsigned rate_trks_accepted;
+  int unsigned limit_dumps;
+  int unsigned clamped_dumps;
 
   // Codes and the signals on them
   int code_length[NumCodes] = '{256, 256, 512, 1020, 1023};
@@ -583,8 +721,10 @@ class ppy_tb_test_random extends ppy_tb_search_test;
 
   function new(ppy_tb_env test_env);
     super.new(test_env);
+    rate_edges = $test$plusargs("rate_edges");
+    if (rate_edges) rate_rng = new(env.seed ^ 64'h4a7e_5eed);
     profile  = new();
-    coverage = new();
+    coverage = new(rate_edges);
     command_count = 60;
     void'($value$plusargs("commands=%d", command_count));
     drop_blocks = 0;
@@ -633,6 +773,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     for (int n = 0; n < NumCodes; n++) env.load_code(n, codes[n]);
     env.load_secondary(0, secondary);
     set_snapshot_threshold(4);
+    if (rate_edges) setup_rate_limits();
   endtask
 
   local function void clear_mirror();
@@ -659,6 +800,9 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     records_processed = 0;
     tag_certain.delete();
     addressed.delete();
+    limit_gen.delete();
+    limit_len_queue.delete();
+    limit_len.delete();
   endfunction
 
   local function ppy_tb_signal new_signal(int index);
@@ -695,6 +839,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     foreach (codes[n]) random_code(codes[n], code_length[n]);
     secondary = new[SecondaryBits];
     foreach (secondary[k]) secondary[k] = rng.below(2) == 1;
+    if (rate_edges) draw_rate_setup();
     clear_mirror();
     start_search_reader();
     setup_block();
@@ -894,6 +1039,498 @@ class ppy_tb_test_random extends ppy_tb_search_test;
              item.sideband, item.reuse, item.window || item.fault == 5, window_start, window_len);
   endfunction
 
+  // Rate limits of +rate_edges
+
+  // Short codes and TRK descriptor ratios stay the same for the whole run
+  local function void draw_rate_setup();
+    short_length[0] = 64;
+    short_length[1] = rate_rng.range(65, 255);
+    short_length[2] = rate_rng.range(257, 511);
+    for (int n = 0; n < NumShortCodes; n++) begin
+      short_codes[n] = new[short_length[n]];
+      foreach (short_codes[n][k]) short_codes[n][k] = rate_rng.below(2) == 1;
+    end
+    foreach (trk_ratio[n]) trk_ratio[n] = 32'h8000_0000 | rate_rng.next32();
+  endfunction
+
+  // The TRK descriptors carry a large ratio, so that a Doppler word can put the code rate of
+  // any short code at its limit
+  local task automatic setup_rate_limits();
+    write_descriptor(DescRateTrk, 4, MOD_BPSK, 32'h4000_0000, hz_to_word(0.7e6), trk_ratio[0], 0);
+    write_descriptor(DescRateTrkBoc, 16, MOD_BOC11, 32'h1000_0000, hz_to_word(-1.1e6),
+                     trk_ratio[1], 0);
+    foreach (rate_acq_descriptors[n]) draw_acq_descriptor(rate_acq_descriptors[n]);
+    for (int n = 0; n < NumShortCodes; n++) env.load_code(ShortSlotBase + n, short_codes[n]);
+  endtask
+
+  local task automatic write_descriptor(int index, int samples_per_chip, int modulation,
+                                        bit [31:0] chip_rate, bit [31:0] if_word,
+                                        bit [31:0] ratio, bit [31:0] subcarrier);
+    env.descriptor_spc[index] = samples_per_chip;
+    env.write_reg(16'(desc_addr(index, 0)), {22'd0, 2'(modulation), 2'd0, 6'(samples_per_chip)});
+    env.write_reg(16'(desc_addr(index, 1)), chip_rate);
+    env.write_reg(16'(desc_addr(index, 2)), if_word);
+    env.write_reg(16'(desc_addr(index, 3)), ratio);
+    env.write_reg(16'(desc_addr(index, 4)), subcarrier);
+  endtask
+
+  // Large ratios reach both ends of the rate range. Small ones and 0 leave the Doppler range
+  // as the only check that can refuse, which is where a sweep that wraps in 32 bits shows.
+  local task automatic draw_acq_descriptor(int index);
+    int choices[10] = '{8, 12, 16, 24, 32, 4, 2, 3, 6, 40};
+    int samples_per_chip = choices[rate_rng.percent(80) ? rate_rng.below(6) : 6 + rate_rng.below(4)];
+    int pick = rate_rng.below(100);
+    bit [31:0] ratio;
+    if (pick < 15) ratio = 32'hFFFF_FFFF;
+    else if (pick < 75) ratio = 32'h8000_0000 | rate_rng.next32();
+    else if (pick < 88) ratio = rate_rng.next32() >> (1 + rate_rng.below(7));
+    else if (pick < 95) ratio = rate_rng.next32() >> 12;
+    else ratio = 0;
+    write_descriptor(index, samples_per_chip, rate_rng.percent(25) ? MOD_BOC11 : MOD_BPSK,
+                     32'((64'd1 << 32) / samples_per_chip),
+                     hz_to_word(real'(rate_rng.range(-2000, 2000)) * 1.0e3), ratio,
+                     hz_to_word(real'(rate_rng.range(500, 3000)) * 1.0e3));
+  endtask
+
+  // An ACQ descriptor is rewritten only once no ACQ that names it is queued or searching
+  local function bit descriptor_busy(int index);
+    foreach (launches[id])
+    if (launches[id].cfg.descriptor == index && (!launches[id].acked ||
+        (env.ack_status(launches[id].ack) == ACK_OK && !launches[id].have_record)))
+      return 1;
+    return 0;
+  endfunction
+
+  // Smallest Doppler word whose product with the ratio, shifted down by 32, is q
+  static function bit doppler_for(longint q, bit [31:0] ratio, output longint doppler);
+    longint r = longint'({32'd0, ratio});
+    longint scaled;
+    doppler = 0;
+    if (r == 0 || q < -(64'sd1 <<< 31) || q >= (64'sd1 <<< 31)) return 0;
+    scaled = q <<< 32;
+    doppler = scaled >= 0 ? (scaled + r - 1) / r : scaled / r;
+    return doppler >= -(64'sd1 <<< 31) && doppler < (64'sd1 <<< 31) && ((doppler * r) >>> 32) == q;
+  endfunction
+
+  static function longint spec_rate(longint doppler, int spc, int decimation, bit [31:0] ratio);
+    return (64'sd1 <<< 32) / spc + longint'(decimation) * ((doppler * longint'({32'd0, ratio})) >>> 32);
+  endfunction
+
+  static function longint code_limit(int length);
+    longint limit = longint'(length) <<< 22;
+    return limit > 64'sh7FFF_FFFF ? 64'sh7FFF_FFFF : limit;
+  endfunction
+
+  // The ACQ rate check worked out from the fields, bin by bin, with the class of its outcome
+  static function bit rate_refused(longint first, longint step, int bin_count, int spc, int decimation,
+                                   bit [31:0] ratio, output int verdict, output int bins_out);
+    longint lowest_word = -(64'sd1 <<< 31);
+    longint highest_word = (64'sd1 <<< 31) - 1;
+    longint top = (64'sd1 <<< 33) - 1;
+    longint highest = 0;
+    longint lowest = top;
+    bit wrap = 0;
+    bit high = 0;
+    bit low = 0;
+    bit at_word_limit = 0;
+    int refused = 0;
+    int first_refused = -1;
+    int last_refused = -1;
+    for (int b = 0; b < bin_count; b++) begin
+      longint doppler = first + longint'(b) * step;
+      bit out = 0;
+      if (doppler < lowest_word || doppler > highest_word) begin
+        wrap = 1;
+        out  = 1;
+      end else begin
+        longint rate = spec_rate(doppler, spc, decimation, ratio);
+        if (doppler == lowest_word || doppler == highest_word) at_word_limit = 1;
+        if (rate > top) begin
+          high = 1;
+          out  = 1;
+        end else if (rate < 0) begin
+          low = 1;
+          out = 1;
+        end else begin
+          if (rate > highest) highest = rate;
+          if (rate < lowest) lowest = rate;
+        end
+      end
+      if (out) begin
+        refused++;
+        if (first_refused < 0) first_refused = b;
+        last_refused = b;
+      end
+    end
+    if (wrap) verdict = ppy_tb_random_coverage::RateWrap;
+    else if (high) verdict = ppy_tb_random_coverage::RateHigh;
+    else if (low) verdict = ppy_tb_random_coverage::RateNegative;
+    else if (top - highest < 4 * longint'(decimation)) verdict = ppy_tb_random_coverage::RateNearHigh;
+    else if (lowest < 4 * longint'(decimation)) verdict = ppy_tb_random_coverage::RateNearLow;
+    else if (at_word_limit) verdict = ppy_tb_random_coverage::RateDopplerLimit;
+    else verdict = ppy_tb_random_coverage::RateInside;
+    if (refused == 0) bins_out = ppy_tb_random_coverage::BinsNone;
+    else if (bin_count == 1) bins_out = ppy_tb_random_coverage::BinsSingle;
+    else if (refused == 1 && first_refused == 0) bins_out = ppy_tb_random_coverage::BinsFirst;
+    else if (refused == 1 && last_refused == bin_count - 1) bins_out = ppy_tb_random_coverage::BinsLast;
+    else bins_out = ppy_tb_random_coverage::BinsSeveral;
+    return refused > 0;
+  endfunction
+
+  local function ppy_tb_random_rate_e draw_intent();
+    int weights[9] = '{15, 12, 14, 12, 14, 12, 6, 5, 10};
+    int pick = rate_rng.below(100);
+    foreach (weights[n]) begin
+      if (pick < weights[n]) return ppy_tb_random_rate_e'(n);
+      pick -= weights[n];
+    end
+    return RateInsideHigh;
+  endfunction
+
+  static function bit intent_met(ppy_tb_random_rate_e intent, int verdict, int bins_out);
+    bit one_end = bins_out inside {ppy_tb_random_coverage::BinsFirst, ppy_tb_random_coverage::BinsLast};
+    case (intent)
+      RateInsideHigh: return verdict == ppy_tb_random_coverage::RateNearHigh;
+      RateInsideLow: return verdict == ppy_tb_random_coverage::RateNearLow;
+      RateOutsideHigh: return verdict == ppy_tb_random_coverage::RateHigh;
+      RateOutsideLow: return verdict == ppy_tb_random_coverage::RateNegative;
+      RateEndBinHigh: return verdict == ppy_tb_random_coverage::RateHigh && one_end;
+      RateEndBinLow: return verdict == ppy_tb_random_coverage::RateNegative && one_end;
+      RateWrapHigh, RateWrapLow: return verdict == ppy_tb_random_coverage::RateWrap;
+      default: return 1;
+    endcase
+  endfunction
+
+  // Doppler range for an intent. Rates rise with the Doppler word, so the highest or lowest
+  // word is the edge_word bin, placed first or last at random with the others moving away from it.
+  // Inner and outer are the words just inside and just outside the edge_word, slack and excess
+  // steps of the ratio product away from it.
+  local function bit rate_range(ppy_tb_random_rate_e intent, int spc, int decimation,
+                                bit [31:0] ratio, output longint first, output longint step,
+                                output int bin_count);
+    longint word_limit = 64'sd1 <<< 31;
+    longint base = (64'sd1 <<< 32) / spc;
+    longint q_high = decimation > 0 ? ((64'sd1 <<< 33) - 1 - base) / decimation : 0;
+    longint q_low = decimation > 0 ? -(base / decimation) : 0;
+    int slack = int'(rate_rng.below(4));
+    int excess = int'(rate_rng.below(4));
+    bit rising = rate_rng.percent(50);
+    bit top_edge = 1;
+    longint spread = 1 + longint'(rate_rng.below(32'd1 << rate_rng.below(27)));
+    longint inner, outer, edge_word, jump;
+    first = 0;
+    step = 0;
+    bin_count = 1 + int'(rate_rng.below(3));
+    if (decimation == 0) return 0;
+    case (intent)
+      RateInsideHigh: begin
+        if (!doppler_for(q_high + 1 - slack, ratio, inner)) return 0;
+        edge_word = inner - 1;
+      end
+      RateOutsideHigh, RateEndBinHigh: begin
+        if (!doppler_for(q_high + 1 + excess, ratio, outer)) return 0;
+        edge_word = outer;
+        if (intent == RateEndBinHigh) begin
+          if (!doppler_for(q_high + 1 - slack, ratio, inner)) return 0;
+          bin_count = 2 + int'(rate_rng.below(2));
+          spread = outer - (inner - 1) + longint'(rate_rng.below(4));
+        end
+      end
+      RateInsideLow: begin
+        if (!doppler_for(q_low + slack, ratio, inner)) return 0;
+        edge_word = inner;
+        top_edge = 0;
+      end
+      RateOutsideLow, RateEndBinLow: begin
+        if (!doppler_for(q_low - excess, ratio, outer)) return 0;
+        edge_word = outer - 1;
+        top_edge = 0;
+        if (intent == RateEndBinLow) begin
+          if (!doppler_for(q_low + slack, ratio, inner)) return 0;
+          bin_count = 2 + int'(rate_rng.below(2));
+          spread = inner - edge_word + longint'(rate_rng.below(4));
+        end
+      end
+      RateWrapHigh, RateWrapLow: begin
+        // The first word is always a valid one, so the sweep leaves the range at a later bin
+        jump = rate_rng.percent(50) ? longint'(rate_rng.below(4)) :
+            longint'(rate_rng.below(32'd1 << 30));
+        bin_count = 2 + int'(rate_rng.below(2));
+        spread = jump + 1 + (rate_rng.percent(50) ? longint'(rate_rng.below(4)) :
+                             longint'(rate_rng.below(32'd1 << rate_rng.below(31))));
+        rising = intent == RateWrapHigh;
+        top_edge = rising;
+        edge_word = rising ? word_limit + jump : -word_limit - 1 - jump;
+      end
+      default: begin
+        top_edge = rate_rng.percent(50);
+        edge_word = top_edge ? word_limit - 1 : -word_limit;
+      end
+    endcase
+    if (top_edge == rising) begin
+      step  = rising ? spread : -spread;
+      first = edge_word - longint'(bin_count - 1) * step;
+    end else begin
+      step  = rising ? spread : -spread;
+      first = edge_word;
+    end
+    return first >= -word_limit && first < word_limit && step >= -word_limit && step < word_limit;
+  endfunction
+
+  // An ACQ whose rates straddle the rate check. With may_rewrite, a free descriptor of the
+  // pair first gets new values.
+  local task automatic rate_acq(ref bit [31:0] args[6], input ppy_tb_random_command item,
+                                int tag, bit may_rewrite);
+    int descriptor = rate_acq_descriptors[rate_rng.below(2)];
+    if (may_rewrite) begin
+      int free[$];
+      foreach (rate_acq_descriptors[n])
+      if (!descriptor_busy(rate_acq_descriptors[n])) free.push_back(rate_acq_descriptors[n]);
+      if (free.size() > 0 && rate_rng.percent(70)) begin
+        descriptor = free[rate_rng.below(free.size())];
+        draw_acq_descriptor(descriptor);
+      end
+    end
+    rate_acq_fields(args, item, tag, descriptor);
+  endtask
+
+  local function void rate_acq_fields(ref bit [31:0] args[6], input ppy_tb_random_command item,
+                                      int tag, int descriptor);
+    int samples_per_chip = int'(env.model.desc_cfg[descriptor][5:0]);
+    bit [31:0] ratio = env.model.desc_ratio[descriptor];
+    int slot = int'(item.acq_code);
+    int length = code_length[slot];
+    int fold_code = int'(item.fold_code % 3);
+    int nnc = int'(item.nnc);
+    int tcoh = int'(item.acq_tcoh);
+    int spc_code = 0;
+    int divisors[$];
+    longint first = 64'sh7FFF_FFFF;
+    longint step = 1;
+    int bin_count = 2;
+    bit found = 0;
+    bit placed = 0;
+    ppy_tb_random_rate_e intent = draw_intent();
+    int window_start;
+    int window_len;
+    int folded;
+
+    for (int code = 0; code < 3; code++)
+    if (samples_per_chip % (1 << code) == 0) divisors.push_back(code);
+    if (divisors.size() == 0) divisors.push_back(0);
+
+    // Some intents cannot be reached with this descriptor's ratio, so later attempts change them
+    for (int attempt = 0; attempt < 16 && !found; attempt++) begin
+      int candidate = divisors[rate_rng.below(divisors.size())];
+      longint try_first, try_step;
+      int try_count, verdict, bins_out;
+      if (attempt == 8) intent = draw_intent();
+      if (attempt == 12) intent = rate_rng.percent(50) ? RateWrapHigh : RateWrapLow;
+      if (!rate_range(intent, 1 << candidate, samples_per_chip >> candidate, ratio, try_first,
+                      try_step, try_count))
+        continue;
+      void'(rate_refused(try_first, try_step, try_count, 1 << candidate,
+                         samples_per_chip >> candidate, ratio, verdict, bins_out));
+      found = intent_met(intent, verdict, bins_out);
+      if (found || !placed) begin
+        spc_code = candidate;
+        first = try_first;
+        step = try_step;
+        bin_count = try_count;
+        placed = 1;
+      end
+    end
+
+    // Searches run one at a time and a capture takes N x D input samples, so both stay short
+    if (length % (1 << fold_code) != 0) fold_code = 0;
+    while (rate_acq_long(length, 1 << spc_code, 1 << fold_code, tcoh, nnc, bin_count, samples_per_chip))
+    begin
+      if (nnc > 1) nnc--;
+      else if (tcoh > 1) tcoh--;
+      else if (slot != 0) begin
+        slot = 0;
+        length = code_length[0];
+      end else break;
+    end
+    while (tcoh * length * (1 << spc_code) < env.num_lanes + 64) tcoh++;
+
+    folded = length / (1 << fold_code);
+    window_start = int'(item.window_start_percent) * length / 100;
+    window_len = 1 + (int'(item.window_len_percent) * folded) / 100;
+    if (window_len > folded) window_len = folded;
+
+    // Now and then an earlier check fails as well and must decide the status
+    if (item.fault != 0 && rate_rng.percent(50))
+      case (item.fault)
+        1: bin_count = 0;
+        2: nnc = 0;
+        3: tcoh = 0;
+        4: descriptor = DescEmpty;
+        5: window_start = length + int'(item.jitter);
+        default: begin
+          nnc  = 255;
+          tcoh = 255;
+        end
+      endcase
+    acq_args(args, tag, descriptor, slot, spc_code, fold_code, length, nnc, tcoh, 32'(first),
+             32'(step), bin_count, item.sideband && spc_code == 2, item.reuse,
+             item.window || window_start >= length, window_start, window_len);
+  endfunction
+
+  local function bit rate_acq_long(int length, int spc, int fold, int tcoh, int nnc, int bin_count,
+                                   int samples_per_chip);
+    longint samples = longint'(tcoh) * length * spc * nnc;
+    longint groups = (length * spc / fold + env.num_lanes - 1) / env.num_lanes;
+    return samples * bin_count * groups > 300_000 ||
+        longint'(tcoh) * length * nnc * samples_per_chip > 49_152;
+  endfunction
+
+  // The model's status for the pushed ACQ against the rate check worked out here, for fields
+  // that pass the checks before it
+  local function void note_rate_acq(int id);
+    ppy_tb_acq_config cfg;
+    int verdict;
+    int bins_out;
+    int expected;
+    bit refused;
+    if (id < 0 || !launches.exists(id)) return;
+    cfg = launches[id].cfg;
+    refused = rate_refused(longint'(signed'(cfg.first_doppler)), longint'(signed'(cfg.step)),
+                           int'(cfg.bin_count), int'(cfg.spc()), int'(cfg.decimation()), cfg.ratio,
+                           verdict, bins_out);
+    rate_verdict_of[id] = verdict;
+    rate_bins_of[id] = bins_out;
+    rate_acqs++;
+    expected = cfg.check_status(env.num_lanes);
+    if (show_commands)
+      $display("random: rate ACQ cmd %0d (%s) first %h step %h ratio %h D %0d, verdict %0d, refused bins %0d, model %s",
+               id, cfg.describe(), cfg.first_doppler, cfg.step, cfg.ratio, cfg.decimation(),
+               verdict, bins_out, status_name(expected));
+    if ((expected == ACK_OK && refused) || (expected == ACK_BAD_RATE && !refused))
+      $error(
+          "ACQ tag %0d (cmd %0d, %s, first %h step %h ratio %h D %0d): the model gives %s, the rate check of the fields %s",
+          cfg.tag, id, cfg.describe(), cfg.first_doppler, cfg.step, cfg.ratio, cfg.decimation(),
+          status_name(expected), refused ? "refuses it" : "admits it");
+  endfunction
+
+  // More ACQs at the rate edges right behind one, so that refusals also meet a full search queue
+  local task automatic rate_followers();
+    int count = 1 + int'(rate_rng.below(2));
+    for (int k = 0; k < count && !resetting; k++) begin
+      bit [31:0] args[6];
+      int id;
+      ppy_tb_random_command other = new();
+      other.num_channels = env.num_channels;
+      if (!other.randomize()) continue;
+      legalize(other);
+      rate_acq(args, other, int'(next_tag), 0);
+      acq_push(args, id);
+      note_rate_acq(id);
+      next_tag = (next_tag + 1) % 65536;
+    end
+  endtask
+
+  // A TRK of a code below 512 chips at or a few LSB from the code rate limit len x 2^22, with a
+  // wide DLL so that the loops run into the limit. Some start on a 256-chip signal, which a
+  // descriptor without carrier aiding holds at exactly 2^30. The others run on noise with a
+  // Doppler word that puts the rate where it is wanted.
+  local function void rate_trk(ref bit [31:0] args[6], input ppy_tb_random_command item,
+                               int channel, output bit signal_free);
+    int pick = int'(rate_rng.below(2 + NumShortCodes));
+    int slot = pick < 2 ? pick : ShortSlotBase + pick - 2;
+    int length = pick < 2 ? code_length[pick] : short_length[pick-2];
+    int descriptor = rate_rng.percent(65) ? DescRateTrk : DescRateTrkBoc;
+    int offset;
+    int d1 = int'(item.d1);
+    int d2 = int'(item.d2);
+    int tcoh = int'(item.tcoh);
+    longint unsigned reference_time = env.fe.core_time - 1;
+    longint doppler;
+    int chance = int'(rate_rng.below(100));
+    offset = chance < 30 ? 0 : (chance < 75 ? -1 - int'(rate_rng.below(8)) : 1 + int'(rate_rng.below(3)));
+    item.dll_bw = 160 + rate_rng.below(96);
+    signal_free = !rate_rng.percent(30);
+    if (!signal_free) begin
+      item.signal = rate_rng.below(2);
+      trk_explicit(args, item, channel);
+      return;
+    end
+
+    if (!limit_doppler(descriptor, length, offset, doppler)) begin
+      descriptor = descriptor == DescRateTrk ? DescRateTrkBoc : DescRateTrk;
+      if (!limit_doppler(descriptor, length, offset, doppler)) begin
+        descriptor = DescRateTrk;
+        slot = 0;
+        length = code_length[0];
+        void'(limit_doppler(descriptor, length, offset, doppler));
+      end
+    end
+    if (descriptor == DescRateTrkBoc && item.fault != 1 && d1 > 5) d1 = d1 % 6;
+    case (item.fault)
+      2: tcoh = 0;
+      6: reference_time = env.fe.core_time + 200_000;
+      default: ;
+    endcase
+    args[0] = {8'd0, 8'(slot), 4'd0, 1'b0, 3'(descriptor), 2'd0, 6'(channel)};
+    args[1] = {3'd0, 5'(d2), 3'd0, 5'(d1), 2'd0, 14'(length)};
+    args[2] = {14'(rate_rng.below(length)), 18'(rate_rng.below(1 << 18))};
+    args[3] = 32'(doppler);
+    args[4] = reference_time[31:0];
+    args[5] = common_word5(tcoh, int'(item.pll_bw), int'(item.fll_bw), int'(item.dll_bw));
+  endfunction
+
+  local function bit limit_doppler(int descriptor, int length, int offset, output longint doppler);
+    longint q = code_limit(length) + offset - longint'({32'd0, env.model.desc_chip_rate[descriptor]});
+    return doppler_for(q, env.model.desc_ratio[descriptor], doppler);
+  endfunction
+
+  local function void note_rate_trk(int id, bit [31:0] args[6]);
+    int descriptor = int'(args[0][10:8]);
+    longint rate = longint'({32'd0, env.model.desc_chip_rate[descriptor]}) +
+        ((longint'(signed'(args[3])) * longint'({32'd0, env.model.desc_ratio[descriptor]})) >>> 32);
+    longint offset = rate - code_limit(int'(args[1][13:0]));
+    if (id < 0) return;
+    trk_offset_of[id] = offset < -1000 ? -1000 : (offset > 1000 ? 1000 : int'(offset));
+    trk_length_of[id] = int'(args[1][13:0]);
+    rate_trks++;
+    if (show_commands)
+      $display("random: limit TRK cmd %0d channel %0d len %0d descriptor %0d Doppler %h, rate %h, %0d from the limit",
+               id, args[0][5:0], args[1][13:0], descriptor, args[3], rate, offset);
+  endfunction
+
+  // Code rate words of the dumps against len x 2^22. A dump flagged first of task names the
+  // newest accepted TRK at or before its generation. Records lost to drops or a write error
+  // would leave the length unknown, so the watch ends there.
+  local function void watch_code_limit(bit [511:0] record);
+    int channel = record_channel(record);
+    int generation = record_generation(record);
+    longint rate = longint'(record[7*64+32+:32]);
+    longint limit;
+    int length;
+    if (channel >= env.num_channels || overflows_seen != 0 || env.write_error_expected) return;
+    if (flag(record, FLAG_FIRST_OF_TASK)) begin
+      limit_len[channel] = 0;
+      while (limit_gen.exists(channel) && limit_gen[channel].size() > 0 &&
+             ((generation - limit_gen[channel][0]) & 16'hffff) < 16'h8000) begin
+        limit_len[channel] = limit_len_queue[channel][0];
+        void'(limit_gen[channel].pop_front());
+        void'(limit_len_queue[channel].pop_front());
+      end
+      return;
+    end
+    if (!limit_len.exists(channel) || limit_len[channel] == 0) return;
+    length = limit_len[channel];
+    limit = code_limit(length);
+    if (rate > limit)
+      $error("%s: code rate word %h above the limit %h of a %0d-chip code", record_name(record),
+             rate, limit, length);
+    if (length < 512) limit_dumps++;
+    if (rate == limit && length < 512) begin
+      clamped_dumps++;
+      coverage.loop_limit_cg.sample(ppy_tb_random_coverage::length_class(length));
+    end
+  endfunction
+
   // Timing of the push
 
   // Sample offset in a block at which the correlator works on a channel: slot c starts
@@ -1025,6 +1662,9 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     int id = -1;
     int tag;
     bit certain;
+    bit signal_free = 0;
+    bit rate_trk_drawn = 0;
+    bit rate_acq_drawn = 0;
     int unsigned resets_before;
     aim(item);
     channel = target_channel(item);
@@ -1045,7 +1685,11 @@ class ppy_tb_test_random extends ppy_tb_search_test;
 
     args = '{default: 0};
     case (item.kind)
-      KindTrk: trk_explicit(args, item, channel);
+      KindTrk: begin
+        rate_trk_drawn = rate_edges && rate_rng.percent(50);
+        if (rate_trk_drawn) rate_trk(args, item, channel, signal_free);
+        else trk_explicit(args, item, channel);
+      end
       KindTrkTag: trk_tag(args, item, channel, tag, certain);
       KindRecfg: recfg_args(args, item, channel);
       KindSync: sync_args(args, item, channel);
@@ -1058,7 +1702,11 @@ class ppy_tb_test_random extends ppy_tb_search_test;
         endcase
         args[1] = item.mask_style == 0 ? 32'h0000_ffff : {16'd0, item.mask_high};
       end
-      KindAcq: acq_random_args(args, item, int'(next_tag));
+      KindAcq: begin
+        rate_acq_drawn = rate_edges && rate_rng.percent(75);
+        if (rate_acq_drawn) rate_acq(args, item, int'(next_tag), 1);
+        else acq_random_args(args, item, int'(next_tag));
+      end
       KindQueueFill: begin
         queue_fill(item);
         return;
@@ -1080,13 +1728,18 @@ class ppy_tb_test_random extends ppy_tb_search_test;
       KindAcq: begin
         acq_push(args, id);
         next_tag = (next_tag + 1) % 65536;
+        if (rate_acq_drawn) note_rate_acq(id);
+        if (rate_edges && rate_rng.percent(40)) rate_followers();
       end
       KindAbort: begin
         push(OP_ABORT, args, id);
         if (id >= 0) abort_push_time.push_back(env.fe.core_time);
       end
       KindBadOpcode: push(item.opcode, args, id);
-      KindTrk: push(OP_TRK, args, id);
+      KindTrk: begin
+        push(OP_TRK, args, id);
+        if (rate_trk_drawn) note_rate_trk(id, args);
+      end
       KindTrkTag: begin
         push(OP_TRK, args, id);
         if (id >= 0 && certain) tag_certain[id] = 1;
@@ -1097,7 +1750,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
       KindLatch: push(OP_LATCH, args, id);
       default: ;
     endcase
-    if (id >= 0 && item.kind == KindTrk) pushed_signal[id] = int'(item.signal);
+    if (id >= 0 && item.kind == KindTrk && !signal_free) pushed_signal[id] = int'(item.signal);
   endtask
 
   // Dist constraints fix their field before the others, so an inline constraint on such a
@@ -1166,8 +1819,11 @@ class ppy_tb_test_random extends ppy_tb_search_test;
           push(OP_LATCH, args, id);
         end
         default: begin
-          acq_random_args(args, other, int'(next_tag));
+          bit drawn = rate_edges && rate_rng.percent(50);
+          if (drawn) rate_acq(args, other, int'(next_tag), 0);
+          else acq_random_args(args, other, int'(next_tag));
           acq_push(args, id);
+          if (drawn) note_rate_acq(id);
           next_tag = (next_tag + 1) % 65536;
         end
       endcase
@@ -1441,6 +2097,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
           coverage.sync_cg.sample(chan_sync_class[channel], chan_sync_k[channel], 3);
         end
         if (channel < env.num_channels && !addressed.exists(channel)) unaddressed_dumps++;
+        if (rate_edges) watch_code_limit(record);
       end
       REC_OVERFLOW: begin
         coverage.host_cg.sample(2);
@@ -1522,6 +2179,21 @@ class ppy_tb_test_random extends ppy_tb_search_test;
       int mode = cfg.reuse ? 3 : (cfg.sideband ? 1 : (cfg.window ? 2 : 0));
       if (cfg.check_status(env.num_lanes) == ACK_OK)
         coverage.search_cg.sample(mode, 1 << cfg.fold_code, 1 << cfg.spc_code, status);
+      if (rate_verdict_of.exists(id)) begin
+        coverage.rate_cg.sample(rate_verdict_of[id], rate_bins_of[id],
+                                ppy_tb_random_coverage::answer_of(status));
+        if (status == ACK_BAD_RATE) rate_refusals++;
+      end
+    end
+
+    if (opcode == OP_TRK && trk_offset_of.exists(id)) begin
+      coverage.trk_limit_cg.sample(trk_offset_of[id], ppy_tb_random_coverage::length_class(
+                                   trk_length_of[id]), ppy_tb_random_coverage::answer_of(status));
+      if (status == ACK_OK) rate_trks_accepted++;
+    end
+    if (rate_edges && opcode == OP_TRK && status == ACK_OK && channel < env.num_channels) begin
+      limit_gen[channel].push_back(record_generation(record));
+      limit_len_queue[channel].push_back(int'(args[1][13:0]));
     end
 
     if (channel >= env.num_channels || !(status inside {ACK_OK, ACK_OK_REPLACED})) return;
@@ -1641,6 +2313,14 @@ class ppy_tb_test_random extends ppy_tb_search_test;
         invariant_checks, unaddressed_dumps);
     $display("random: %0d core resets, %0d front-end resets, %0d aborts, %0d pushes refused",
              core_resets, fe_resets, abort_push_time.size(), push_refusals);
+    if (rate_edges) begin
+      $display(
+          "random: %0d ACQs at the rate edges, %0d refused BAD_RATE; %0d TRKs near the code rate limit, %0d accepted; %0d of %0d later dumps of short codes at the limit",
+          rate_acqs, rate_refusals, rate_trks, rate_trks_accepted, clamped_dumps, limit_dumps);
+      if (rate_acqs == 0) $error("+rate_edges pushed no ACQ at the rate edges");
+      if (rate_trks_accepted > 0 && !lossy && clamped_dumps == 0)
+        $error("no dump of a short code carries the code rate limit, so the loops never met it");
+    end
     // A run that pushes into a drop stretch is there to lose ACKs and SWAPs, so one that lost
     // neither has missed its purpose
     if (drop_pushes > 0) begin
