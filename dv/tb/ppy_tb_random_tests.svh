@@ -1686,7 +1686,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     args = '{default: 0};
     case (item.kind)
       KindTrk: begin
-        rate_trk_drawn = rate_edges && rate_rng.percent(50);
+        rate_trk_drawn = rate_edges && rate_rng.percent(60);
         if (rate_trk_drawn) rate_trk(args, item, channel, signal_free);
         else trk_explicit(args, item, channel);
       end
