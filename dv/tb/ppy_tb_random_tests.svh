@@ -1202,12 +1202,13 @@ class ppy_tb_test_random extends ppy_tb_search_test;
   endfunction
 
   // Doppler range for an intent. Rates rise with the Doppler word, so the highest or lowest
-  // word is the edge_word bin, placed first or last at random with the others moving away from it.
-  // Inner and outer are the words just inside and just outside the edge_word, slack and excess
-  // steps of the ratio product away from it.
+  // word is the edge bin, placed first or last at random with the others moving away from it.
+  // Inner and outer are the words just inside and just outside the edge, slack and excess
+  // steps of the ratio product away from it. With many, a refused range takes up to 255 bins,
+  // so that first + b x step needs more than 33 bits.
   local function bit rate_range(ppy_tb_random_rate_e intent, int spc, int decimation,
-                                bit [31:0] ratio, output longint first, output longint step,
-                                output int bin_count);
+                                bit [31:0] ratio, bit many, output longint first,
+                                output longint step, output int bin_count);
     longint word_limit = 64'sd1 <<< 31;
     longint base = (64'sd1 <<< 32) / spc;
     longint q_high = decimation > 0 ? ((64'sd1 <<< 33) - 1 - base) / decimation : 0;
@@ -1221,6 +1222,8 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     first = 0;
     step = 0;
     bin_count = 1 + int'(rate_rng.below(3));
+    if (many && !(intent inside {RateInsideHigh, RateInsideLow, RateDopplerEdge}))
+      bin_count = 4 + int'(rate_rng.below(252));
     if (decimation == 0) return 0;
     case (intent)
       RateInsideHigh: begin
@@ -1232,7 +1235,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
         edge_word = outer;
         if (intent == RateEndBinHigh) begin
           if (!doppler_for(q_high + 1 - slack, ratio, inner)) return 0;
-          bin_count = 2 + int'(rate_rng.below(2));
+          if (!many) bin_count = 2 + int'(rate_rng.below(2));
           spread = outer - (inner - 1) + longint'(rate_rng.below(4));
         end
       end
@@ -1247,7 +1250,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
         top_edge = 0;
         if (intent == RateEndBinLow) begin
           if (!doppler_for(q_low + slack, ratio, inner)) return 0;
-          bin_count = 2 + int'(rate_rng.below(2));
+          if (!many) bin_count = 2 + int'(rate_rng.below(2));
           spread = inner - edge_word + longint'(rate_rng.below(4));
         end
       end
@@ -1255,9 +1258,13 @@ class ppy_tb_test_random extends ppy_tb_search_test;
         // The first word is always a valid one, so the sweep leaves the range at a later bin
         jump = rate_rng.percent(50) ? longint'(rate_rng.below(4)) :
             longint'(rate_rng.below(32'd1 << 30));
-        bin_count = 2 + int'(rate_rng.below(2));
+        if (!many) bin_count = 2 + int'(rate_rng.below(2));
         spread = jump + 1 + (rate_rng.percent(50) ? longint'(rate_rng.below(4)) :
                              longint'(rate_rng.below(32'd1 << rate_rng.below(31))));
+        // A long sweep keeps its first word valid
+        if (spread * (bin_count - 1) > (64'sd1 <<< 32) + jump)
+          spread = jump + 1 + longint'(rate_rng.below(32'(((64'sd1 <<< 32) + jump) /
+                                                           (bin_count - 1) - jump)));
         rising = intent == RateWrapHigh;
         top_edge = rising;
         edge_word = rising ? word_limit + jump : -word_limit - 1 - jump;
@@ -1311,6 +1318,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
     bit found = 0;
     bit placed = 0;
     ppy_tb_random_rate_e intent = draw_intent();
+    bit many = rate_rng.percent(25);
     int window_start;
     int window_len;
     int folded;
@@ -1321,13 +1329,13 @@ class ppy_tb_test_random extends ppy_tb_search_test;
 
     // Some intents cannot be reached with this descriptor's ratio, so later attempts change them
     for (int attempt = 0; attempt < 16 && !found; attempt++) begin
-      int candidate = divisors[rate_rng.below(divisors.size())];
+      int candidate = many ? 0 : divisors[rate_rng.below(divisors.size())];
       longint try_first, try_step;
       int try_count, verdict, bins_out;
       if (attempt == 8) intent = draw_intent();
       if (attempt == 12) intent = rate_rng.percent(50) ? RateWrapHigh : RateWrapLow;
-      if (!rate_range(intent, 1 << candidate, samples_per_chip >> candidate, ratio, try_first,
-                      try_step, try_count))
+      if (!rate_range(intent, 1 << candidate, samples_per_chip >> candidate, ratio, many,
+                      try_first, try_step, try_count))
         continue;
       void'(rate_refused(try_first, try_step, try_count, 1 << candidate,
                          samples_per_chip >> candidate, ratio, verdict, bins_out));
