@@ -1393,9 +1393,9 @@ class ppy_tb_test_random extends ppy_tb_search_test;
         longint'(tcoh) * length * nnc * samples_per_chip > 49_152;
   endfunction
 
-  // The model's status for the pushed ACQ against the rate check worked out here, for fields
-  // that pass the checks before it
-  local function void note_rate_acq(int id);
+  // The model's status for a pushed ACQ against the rate check worked out here, for fields
+  // that pass the checks before it. Drawn marks an ACQ aimed at the rate edges.
+  local function void note_rate_acq(int id, bit drawn);
     ppy_tb_acq_config cfg;
     int verdict;
     int bins_out;
@@ -1408,9 +1408,9 @@ class ppy_tb_test_random extends ppy_tb_search_test;
                            verdict, bins_out);
     rate_verdict_of[id] = verdict;
     rate_bins_of[id] = bins_out;
-    rate_acqs++;
+    if (drawn) rate_acqs++;
     expected = cfg.check_status(env.num_lanes);
-    if (show_commands)
+    if (show_commands && drawn)
       $display("random: rate ACQ cmd %0d (%s) first %h step %h ratio %h D %0d, verdict %0d, refused bins %0d, model %s",
                id, cfg.describe(), cfg.first_doppler, cfg.step, cfg.ratio, cfg.decimation(),
                verdict, bins_out, status_name(expected));
@@ -1433,7 +1433,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
       legalize(other);
       rate_acq(args, other, int'(next_tag), 0);
       acq_push(args, id);
-      note_rate_acq(id);
+      note_rate_acq(id, 1);
       next_tag = (next_tag + 1) % 65536;
     end
   endtask
@@ -1736,7 +1736,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
       KindAcq: begin
         acq_push(args, id);
         next_tag = (next_tag + 1) % 65536;
-        if (rate_acq_drawn) note_rate_acq(id);
+        if (rate_edges) note_rate_acq(id, rate_acq_drawn);
         if (rate_edges && rate_rng.percent(40)) rate_followers();
       end
       KindAbort: begin
@@ -1831,7 +1831,7 @@ class ppy_tb_test_random extends ppy_tb_search_test;
           if (drawn) rate_acq(args, other, int'(next_tag), 0);
           else acq_random_args(args, other, int'(next_tag));
           acq_push(args, id);
-          if (drawn) note_rate_acq(id);
+          if (rate_edges) note_rate_acq(id, drawn);
           next_tag = (next_tag + 1) % 65536;
         end
       endcase
