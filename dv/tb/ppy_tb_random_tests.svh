@@ -1205,7 +1205,8 @@ class ppy_tb_test_random extends ppy_tb_search_test;
   // word is the edge bin, placed first or last at random with the others moving away from it.
   // Inner and outer are the words just inside and just outside the edge, slack and excess
   // steps of the ratio product away from it. With many, a refused range takes up to 255 bins,
-  // so that first + b x step needs more than 33 bits.
+  // and some wrapping sweeps run so far past the word range that first + b x step needs up to
+  // 40 bits.
   local function bit rate_range(ppy_tb_random_rate_e intent, int spc, int decimation,
                                 bit [31:0] ratio, bit many, output longint first,
                                 output longint step, output int bin_count);
@@ -1256,6 +1257,15 @@ class ppy_tb_test_random extends ppy_tb_search_test;
       end
       RateWrapHigh, RateWrapLow: begin
         // The first word is always a valid one, so the sweep leaves the range at a later bin
+        rising = intent == RateWrapHigh;
+        top_edge = rising;
+        if (many && rate_rng.percent(50)) begin
+          longint least = ((64'sd1 <<< 32) + longint'(bin_count) - 2) / longint'(bin_count - 1);
+          step = least + longint'(rate_rng.below(32'(word_limit - least)));
+          if (!rising) step = -step;
+          first = longint'(signed'(rate_rng.next32()));
+          return 1;
+        end
         jump = rate_rng.percent(50) ? longint'(rate_rng.below(4)) :
             longint'(rate_rng.below(32'd1 << 30));
         if (!many) bin_count = 2 + int'(rate_rng.below(2));
@@ -1265,8 +1275,6 @@ class ppy_tb_test_random extends ppy_tb_search_test;
         if (spread * (bin_count - 1) > (64'sd1 <<< 32) + jump)
           spread = jump + 1 + longint'(rate_rng.below(32'(((64'sd1 <<< 32) + jump) /
                                                            (bin_count - 1) - jump)));
-        rising = intent == RateWrapHigh;
-        top_edge = rising;
         edge_word = rising ? word_limit + jump : -word_limit - 1 - jump;
       end
       default: begin
