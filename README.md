@@ -69,7 +69,7 @@ and `doc/design_review.rst` lists the review findings with their tests.
 | command | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout-size builds |
-| `make test` | every unit and top-level test of `dv/tests/cases/suite.txt` (directed tests, fourteen constrained-random runs on twelve seeds, the search targets), ending with `N passed, M failed` |
+| `make test` | every unit and top-level test of `dv/tests/cases/suite.txt` (directed tests, sixteen constrained-random runs on fourteen seeds, two of them drawing commands at the rate limits, the search targets), ending with `N passed, M failed` |
 | `make elab` | Yosys reads the full design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy and runs its test, and runs the equivalence proof of each survivor |
 | `make formal` | SymbiYosys proofs of the ingress FIFO (including progress), command queue, register push, loops dump FIFO, code memory arbiter, record path, and the sync pool's ownership and engine reads |
