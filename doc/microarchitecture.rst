@@ -620,7 +620,7 @@ Checks
    * - ``a_prime_lead``, ``a_replica_latency``
      - a slot's first group follows its prime by 9 clocks, and the replica follows each group by ``CODE_LATENCY``
    * - ``a_one_epoch_per_group``
-     - a group holds at most one code epoch (a code of at least four chips)
+     - a group holds at most one code epoch, which a period of at least a block ensures
    * - ``a_one_dump_pending``, ``a_dump_stable``, ``a_one_record_pending``, ``a_record_stable``
      - no dump or LATCH record is produced while the previous one waits, and a waiting one holds
    * - ``a_scout_first_epoch``, ``a_scout_epoch_found``
