@@ -176,7 +176,7 @@ module ppy_correlator_checker
   ))
   else $error("replica valid out of step with the groups");
 
-  // One epoch per group needs a code of at least four chips
+  // A period of at least a block leaves at most one epoch in a group
   a_one_epoch_per_group :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) corr_code_group_valid |-> $onehot0(
       group_epochs
