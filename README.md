@@ -126,46 +126,46 @@ run was not repeated (it takes about 44 CPU-minutes).
 Synthesis with the stock OpenROAD flow, slow corner, synthesized netlist
 with ideal clocks and no wires, at 409.2 MHz (2,444 ps). The top level at
 the layout size, `make synth-unit UNIT=ppy_top UNIT_CHANNELS=8 UNIT_LANES=64`,
-took 16 minutes of synthesis at 1.1 GB on a loaded machine:
+took 10 minutes of synthesis at 1.0 GB on a loaded machine:
 
 | instance | cells | area (um²) | macros | budget (cells) |
 | --- | --- | --- | --- | --- |
-| u_search | 124,077 | 72,923.5 | 33 | 600 a lane and 60,000 outside the lanes, so 98,400 |
-| u_loops | 38,899 | 6,789.9 | 20 | 40,000 |
-| u_correlator | 36,178 | 6,113.0 | 14 | 40,000 |
-| u_chan_mgr | 27,168 | 4,628.9 | 7 | 30,000 |
+| u_search | 125,596 | 73,120.1 | 33 | 600 a lane and 60,000 outside the lanes, so 98,400 |
+| u_loops | 39,020 | 6,894.3 | 21 | 40,000 |
+| u_correlator | 35,555 | 6,051.9 | 14 | 40,000 |
+| u_chan_mgr | 27,557 | 4,657.2 | 7 | 30,000 |
 | u_host | 23,124 | 5,510.2 | 13 | 25,000 |
-| u_sec_sync | 21,695 | 6,894.7 | 12 | |
+| u_sec_sync | 22,956 | 7,011.4 | 12 | |
 | u_code_mem | 18,597 | 28,107.5 | 38 | |
 | u_ingress | 5,129 | 1,239.9 | 2 | |
-| ppy_top | 294,867 | 132,207.6 | 139 | |
+| ppy_top | 297,534 | 132,592.5 | 140 | |
 
-The worst setup slack is +494.8 ps with no failing endpoint, on a path
+The worst setup slack is +491.8 ps with no failing endpoint, on a path
 from the correlator's slot schedule into the channel manager's settings
 store. The run was made on this release's RTL. The previous release gave
-294,139 cells and +481.2 ps in the same run. At 554.4 cells a lane the
-search spends 35,482 cells in its lanes and 88,595 outside them.
+294,867 cells and +494.8 ps in the same run. At 554.4 cells a lane the
+search spends 35,482 cells in its lanes and 90,114 outside them.
 
-The full size (48 channels, 512 lanes), `make synth`, took 27 minutes of
+The full size (48 channels, 512 lanes), `make synth`, took 21 minutes of
 synthesis at 2.0 GB on a loaded machine:
 
 | instance | cells | area (um²) | macros |
 | --- | --- | --- | --- |
-| u_search | 367,787 | 113,139.8 | 39 |
-| u_chan_mgr | 92,816 | 14,089.9 | 7 |
+| u_search | 367,334 | 113,290.7 | 39 |
+| u_chan_mgr | 92,784 | 14,053.7 | 7 |
 | u_sec_sync | 60,301 | 21,309.8 | 4 |
-| u_loops | 39,128 | 8,629.3 | 15 |
-| u_correlator | 35,478 | 7,187.5 | 10 |
+| u_loops | 39,003 | 8,602.5 | 15 |
+| u_correlator | 35,462 | 7,196.4 | 10 |
 | u_host | 22,815 | 5,494.7 | 13 |
 | u_code_mem | 18,561 | 28,105.0 | 38 |
 | u_ingress | 5,396 | 1,269.2 | 2 |
-| ppy_top | 642,282 | 199,225.3 | 128 |
+| ppy_top | 641,656 | 199,322.0 | 128 |
 
-The worst setup slack is +514.7 ps with no failing endpoint, and the
-crossing bounds hold with the slacks of the ingress table below. The
-previous release gave 639,622 cells and +514.7 ps. Both top-level runs and
-the 64-lane search run were made before the last search change, which adds
-a bit to each of the four held peaks and widens a 2-bit count to 3 bits.
+The worst setup slack is +500.8 ps with no failing endpoint, on a path in
+the loop engine's adder into its normalize shift, and the crossing bounds
+hold with the slacks of the ingress table below. The previous release gave
+642,282 cells and +514.7 ps. Both top-level runs and the 64-lane search
+run were made on this release's RTL.
 
 Units on their own:
 
@@ -238,7 +238,7 @@ the previous release's RTL and run outside CI.
 
 ## Known issues
 
-- The search outside its lanes is about 88,600 cells at 8 channels and 64
+- The search outside its lanes is about 90,100 cells at 8 channels and 64
   lanes against 60,000, after a second attempt that moved its queues, result
   values, power banks and snapshot halves into RAM macros and shared its
   adders. Every other budget of that size is met. The channel manager at 48
