@@ -1463,8 +1463,13 @@ delta %0d is not below 2^31", cmd.id, index, cmd.start_block, cmd.args[4], delta
 
         if (!cmd.accepted()) begin
           if (mode != IDLE && !reached) return 1;
+          // A rejection checked while block b was processed may have seen a swap or a sync step
+          // of b, so it is judged after b. With no shadow pending and no sync running, block b
+          // changes nothing it is judged by, and it is taken now, because waiting would also
+          // hold back a later command that the channel's slot in b already reads.
           if (mode == RUN && cmd.opcode inside {OP_RECFG, OP_SYNC} &&
               cmd.status inside {ACK_BUSY, ACK_SYNC_TCOH, ACK_NOT_WIPED, ACK_BAD_STATE} &&
+              (st.shadow_pending || sync_state != SYNC_NONE) &&
               b < checked_block(cmd.ack_time))
             return 1;
           // a rejection checked before the last swap of the model was seen names the
@@ -1633,9 +1638,19 @@ pending, BUSY expected", cmd.id, index));
       shadow_version = (shadow_version + 1) & 4'hF;
       shadow_cmd = cmd;
       shadow_kind = SHADOW_RECFG;
-      shadow_first = first_block(cmd.push_time);
+      shadow_first = first_shadow_block(cmd);
       shadow_must = must_block(cmd.ack_time);
       st.shadow_pending = 1'b1;
+    endfunction
+
+    // First block whose slot may still read the shadow that cmd writes. A command committed
+    // after the swap report of block b missed that slot's read, and the push time alone would
+    // let the model swap there. A dropped ACK gives only a late bound, so it keeps the push.
+    function longint unsigned first_shadow_block(ppy_model_cmd cmd);
+      longint unsigned first = first_block(cmd.push_time);
+      if (!cmd.acked) return first;
+      while (first < must_block(cmd.ack_time) && swap_surely_seen(first, cmd.ack_time)) first++;
+      return first;
     endfunction
 
     // A command whose ACK was dropped. A RECFG that must have been accepted by a tracking
@@ -1908,7 +1923,7 @@ unchecked until the next TRK or STOP", index, cmd.id, cmd.opcode));
       sync_wipe_waiting = 1'b0;
       shadow = st.active;
       shadow_kind = SHADOW_RESTART;
-      shadow_first = first_block(cmd.push_time);
+      shadow_first = first_shadow_block(cmd);
       shadow_must = must_block(cmd.ack_time);
       st.shadow_pending = 1'b1;
       sync_state = SYNC_RESTART;
