@@ -169,6 +169,8 @@ package ppy_model_pkg;
     int num_channels;
     byte unsigned codes[];
     longint unsigned num_samples;
+    // Most samples taken since the core reset, also across a discarded partial block
+    longint unsigned samples_reached;
     bit gap_blocks[longint unsigned];
     bit [63:0] primary[PRIMARY_WORDS];
     bit [63:0] secondary[SECONDARY_WORDS];
@@ -288,6 +290,7 @@ package ppy_model_pkg;
       full_first.delete();
       full_last.delete();
       num_samples = 0;
+      samples_reached = 0;
       gap_blocks.delete();
     endfunction
 
@@ -354,6 +357,7 @@ package ppy_model_pkg;
       codes[num_samples] = code;
       sample_ns[num_samples] = taken_ns;
       num_samples++;
+      if (num_samples > samples_reached) samples_reached = num_samples;
     endfunction
 
     // The ring was seen full, or nearly, with this many samples in
@@ -3360,7 +3364,9 @@ the latched sample)",
             $sformatf(
             "%s: opcode 0x%02x, command ID %0d was 0x%02x", record_name(rec), opcode, id, cmd.opcode
             ));
-      if (t + TIME_SLACK < cmd.push_time || t > store.num_samples + TIME_SLACK)
+      // An ACK can carry the time of a sample in a partial block that a front-end reset
+      // discarded, so the bound is the most samples taken, not the count after the reset
+      if (t + TIME_SLACK < cmd.push_time || t > store.samples_reached + TIME_SLACK)
         store.fail($sformatf(
                    "%s: acknowledged at %0d, pushed at %0d with %0d samples in",
                    record_name(
