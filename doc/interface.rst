@@ -1834,7 +1834,9 @@ below the NCO word's LSB, so the word is bits 63:32 of the state.
      - 1
      - state written since core reset
 
-All state additions wrap modulo 2\ :sup:`64`.
+Additions into *F* and *R* wrap modulo 2\ :sup:`64`. Additions into *C*
+saturate, as given under Filter update, so *C* holds every code rate that
+TRK admits.
 
 Order of operations
 ~~~~~~~~~~~~~~~~~~~
@@ -2257,13 +2259,15 @@ With the state after any reseed::
   F'  = F + T(e_p, g2) + T(e_f, h1) + ((R' + R'') >>> 1) - S(R', q)
   Wc  = ((F' + T(e_p, g1)) >>> 32) mod 2^32           new carrier word
   dW  = (Wc - W_prev) mod 2^32, read as s32
-  C'  = C + T(e_d, k2) + dW · carrier_ratio            (s32 times u32)
-  Wr  = clamp((C' + T(e_d, k1)) >>> 32, 1, Wmax)      new code rate word
+  C'  = sat(sat(C + T(e_d, k2)) + dW · carrier_ratio)  (s32 times u32)
+  Wr  = clamp(sat(C' + T(e_d, k1)) >>> 32, 1, Wmax)    new code rate word
   Wmax = min(2^31 - 1, len · 2^22)
+  sat(v) = clamp(v, -2^63, 2^63 - 1)
 
-The sum *R*' + *R*'' is taken on 65 bits before the shift. The sum inside the clamp of
-*W*\ :sub:`r` is taken modulo 2\ :sup:`64`, like the state additions, and
-its bits 63:32 are read as s32. S(*R*', q) is
+The sum *R*' + *R*'' is taken on 65 bits before the shift. Each sum inside
+sat() is exact, and the product dW · ``carrier_ratio`` always fits s64.
+The bits 63:32 of the saturated sum inside the clamp of *W*\ :sub:`r` are
+read as s32. S(*R*', q) is
 the term of Interval changes, 0 unless the dump is truncated. The state
 becomes *R*'', *F*', *C*', *W*\ :sub:`prev` = *W*\ :sub:`c`, *H* = P' and
 *E*\ :sub:`prev` = ``epoch_time`` mod 2\ :sup:`24`. When the interval length
@@ -2279,6 +2283,11 @@ It matters only for codes shorter than 512 chips, and only the word is
 limited, not *C*'. For example, a 64-chip code at 16 input samples a chip
 runs at exactly len × 2\ :sup:`22` = 0x1000_0000 with no Doppler, so a DLL
 correction that would raise the word writes 0x1000_0000 instead.
+
+Saturation matters only at the top of the range, near half a chip a sample.
+A 1,023-chip code at two input samples a chip with the word 0x7FFF_FF00 has
+255 words of room, so a DLL correction of 8,900 words writes 0x7FFF_FFFF.
+The word falls again as soon as the DLL error turns.
 
 Outputs
 ~~~~~~~
