@@ -157,7 +157,9 @@ module ppy_corr_setup
 
   // Epoch scout. The residual starts at frac - (len - chip) x 2^32 and takes
   // rate x 2^b for b = 9 down to 0 while it stays negative, which leaves the
-  // last sample before the wrap. An epoch needs fewer than 512 chips to go.
+  // last sample before the wrap. The block reaches 1,023 x rate, just under
+  // 511.5 chips, so at len - chip = 512 the fraction decides and only more
+  // than 512 whole chips to go is out of reach.
   logic signed [       SCOUT_W-1:0] scout_residual;
   logic        [  SCOUT_STEP_W-1:0] scout_step;
   logic        [SAMPLE_INDEX_W-1:0] scout_count;
@@ -185,7 +187,7 @@ module ppy_corr_setup
       scout_residual <= $signed({-chips_to_wrap[SCOUT_W-CODE_FRAC_W-1:0], setup.state.code_frac});
       scout_step <= SCOUT_STEP_W'(setup.code_rate) << RATE_SHIFT;
       scout_count <= '0;
-      scout_far <= chips_to_wrap >= (CHIP_W + 1)'(SCOUT_REACH_CHIPS) || chips_to_wrap <= 0;
+      scout_far <= chips_to_wrap > (CHIP_W + 1)'(SCOUT_REACH_CHIPS) || chips_to_wrap <= 0;
     end else if (slot_in_scout) begin
       if (scout_trial < 0) scout_residual <= scout_trial;
       scout_count <= {scout_count[SAMPLE_INDEX_W-2:0], scout_trial < 0};
