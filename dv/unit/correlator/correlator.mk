@@ -9,7 +9,9 @@ CORRELATOR_RUNS = \
 	small:+seed=3 \
 	small:+seed=4+reset_block=150 \
 	full:+seed=5 \
-	full:+seed=6+reset_block=8
+	full:+seed=6+reset_block=8 \
+	small:+seed=7+reach+blocks=40 \
+	full:+seed=8+reach
 
 test-correlator-build:
 	$(call unit_build,correlator_small,ppy_correlator_tb,-GNUM_CHANNELS=4 -GNUM_BLOCKS=300 $(CORRELATOR_SOURCES))

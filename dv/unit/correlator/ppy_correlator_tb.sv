@@ -297,6 +297,13 @@ module ppy_correlator_tb;
   int wipe_starts_edge = 0;
   int advanced_wipes = 0;
 
+  // Block starts at the edge of the scout's reach, 512 or 511 whole chips
+  // before the code end at a rate of just under half a chip a sample
+  int reach_epoch_last = 0;
+  int reach_no_epoch = 0;
+  int reach_below_half = 0;
+  int reach_short = 0;
+
   // One block of one channel, straight from the specification
   task automatic model_block(int c, block_index_t block, bit gap, int buffer);
     chan_slot_t slot;
@@ -316,6 +323,8 @@ module ppy_correlator_tb;
     logic [5:0] mask;
     logic [10:0] sec;
     code_cfg_t code_now;
+    int chips_left;
+    bit below_half;
 
     slot = manager[c];
     m = model[c];
@@ -378,6 +387,8 @@ module ppy_correlator_tb;
     mask = m.mask;
     sec = m.sec;
     code_now = slot.active.code;
+    chips_left = int'(code_now.code_len) - int'(chip);
+    below_half = !frac[31];
     first_epoch = -1;
     swap = 1'b0;
     for (int k = 0; k < GEN_SAMPLES; k++) begin
@@ -439,6 +450,15 @@ module ppy_correlator_tb;
       end
     end
     expect_groups[c] = 1'b1;
+
+    if (rate == 32'h7fff_ffff && !epoch[0]) begin
+      if (chips_left == 512 && swap && first_epoch == SAMPLES_PER_BLOCK - 1) reach_epoch_last++;
+      if (chips_left == 512 && slot.shadow_pending && first_epoch < 0) begin
+        reach_no_epoch++;
+        if (below_half) reach_below_half++;
+      end
+      if (chips_left == 511 && swap) reach_short++;
+    end
 
     // Swap report
     if (swap) begin
@@ -690,7 +710,17 @@ module ppy_correlator_tb;
         swap_report_t expected;
         expected = expect_swaps.pop_front();
         if (corr_mgr_swap !== expected) begin
-          fail($sformatf("swap got %p want %p", corr_mgr_swap, expected));
+          fail($sformatf(
+               "swap got ch %0d t %0h gen %0d version %0d, want ch %0d t %0h gen %0d version %0d",
+               corr_mgr_swap.channel,
+               corr_mgr_swap.epoch_time,
+               corr_mgr_swap.generation,
+               corr_mgr_swap.shadow_version,
+               expected.channel,
+               expected.epoch_time,
+               expected.generation,
+               expected.shadow_version
+               ));
         end
         checks++;
       end
@@ -842,6 +872,81 @@ module ppy_correlator_tb;
     sync_step[c] = SYNC_NONE;
   endtask
 
+  // A channel at 2^31 - 1, just under half a chip a sample, placed so that
+  // a block a few blocks after its start begins 512 or 511 whole chips before
+  // the code end. The four kinds, by channel:
+  //   0: 1,023 chips, 512 left and a fraction just below 3/4, epoch on
+  //      sample 1,023
+  //   1: 1,024 chips, 512 left and the fraction at the threshold of sample
+  //      1,023 plus a few blocks' drift, so the epoch moves to the next block
+  //      on a later block start at the same chip
+  //   2: 600 to 2,048 chips, 512 left and a fraction below one half, or one
+  //      below the threshold, with the epoch past the block
+  //   3: 600 to 2,048 chips, 511 left, any fraction
+  task automatic start_reach_channel(int c, block_index_t block);
+    localparam longint unsigned REACH_RATE = 64'h7fff_ffff;
+    localparam longint unsigned THRESHOLD = (64'd512 << 32) - 1023 * REACH_RATE;
+    chan_settings_t settings = '0;
+    int len;
+    int chips_left;
+    longint unsigned frac;
+    longint unsigned period;
+    longint unsigned target;
+    longint unsigned drift;
+    longint unsigned start;
+    int lead = rand_range(2, 5);
+    case (c % 4)
+      0: begin
+        len = 1023;
+        chips_left = 512;
+        frac = 64'hc000_0000 - rand_range(1, 1 << 24);
+      end
+      1: begin
+        len = 1024;
+        chips_left = 512;
+        frac = THRESHOLD + 2048 * rand_range(0, 3);
+      end
+      2: begin
+        len = rand_range(600, 2048);
+        chips_left = 512;
+        frac = (rand32() % 2) ? THRESHOLD - 1 : rand_range(1024, 32'h8000_0000);
+      end
+      default: begin
+        len = rand_range(600, 2048);
+        chips_left = 511;
+        frac = rand32();
+      end
+    endcase
+
+    // Back from the target block start to the start block
+    period = longint'(len) << 32;
+    target = (longint'(len - chips_left) << 32) + frac;
+    drift = longint'(lead) * SAMPLES_PER_BLOCK * REACH_RATE % period;
+    start = (target + period - drift) % period;
+
+    settings.code.code_len = 14'(len);
+    settings.code.code_slot = 8'(rand_range(0, 255));
+    settings.code.modulation = modulation_e'(rand_range(0, 2));
+    settings.code.sec_slot = 10'(rand_range(0, 767));
+    settings.code.sec_wipe = rand32() % 2;
+    settings.code.sec_len = 11'(rand_range(settings.code.sec_wipe ? 2 : 0, 25));
+    settings.code.sec_polarity = rand32() % 2;
+    settings.carrier_ratio = rand32();
+    plans[c].valid = 1'b1;
+    plans[c].block = block;
+    plans[c].settings = random_settings(settings);
+    plans[c].code_rate = 32'(REACH_RATE);
+    plans[c].carrier_freq = 32'(int'(rand_range(0, 200_000_000)) - 100_000_000);
+    manager[c].enabled = 1'b1;
+    manager[c].init_pending = 1'b1;
+    manager[c].init_block = block;
+    manager[c].init_chip = 14'(start >> 32);
+    manager[c].init_code_frac = 32'(start);
+    manager[c].init_mask_index = 6'(int'(manager[c].init_chip) % 33);
+    manager[c].init_generation = 16'(rand32());
+    sync_step[c] = SYNC_NONE;
+  endtask
+
   task automatic apply_start(int c, block_index_t block);
     if (plans[c].valid && plans[c].block == block) begin
       plans[c].valid = 1'b0;
@@ -859,9 +964,13 @@ module ppy_correlator_tb;
     int buffer;
     int seed;
     int reset_block;
+    int blocks;
     bit restart;
+    bit reach;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("reset_block=%d", reset_block)) reset_block = -1;
+    if (!$value$plusargs("blocks=%d", blocks)) blocks = NUM_BLOCKS;
+    reach = $test$plusargs("reach");
     rng_state = rng_state ^ seed;
     ingress_corr_block_valid = 1'b0;
     ingress_corr_block = '0;
@@ -884,11 +993,24 @@ module ppy_correlator_tb;
 
     block   = block_index_t'(rand_range(0, 1000));
     restart = 1'b1;
-    for (int b = 0; b < NUM_BLOCKS; b++) begin
+    for (int b = 0; b < blocks; b++) begin
       bit gap;
       // Commands between blocks, while no slot is busy
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         manager[c].init_pending = manager[c].init_pending && manager[c].init_block >= block;
+        // Reach channels always hold a shadow with the code-epoch condition, so
+        // every epoch they meet is a swap, and keep their rate
+        if (reach) begin
+          if (restart || (rand32() % 12) == 0)
+            start_reach_channel(c, block + block_index_t'(rand_range(0, 2)));
+          apply_start(c, block);
+          if (!plans[c].valid && !manager[c].shadow_pending)
+            write_shadow(c, random_settings(manager[c].active), 1'b0, 1'b0, '0);
+          manager[c].latch_pending = (rand32() % 8) == 0;
+          manager[c].latch_block   = block;
+          manager[c].carrier_freq += 32'(int'(rand_range(0, 2000)) - 1000);
+          continue;
+        end
         if (restart || (rand32() % 97) == 0)
           start_channel(c, block + block_index_t'(rand_range(0, 2)));
         if (manager[c].enabled && (rand32() % 200) == 0) begin
@@ -959,7 +1081,16 @@ module ppy_correlator_tb;
     if (expect_records.size() != 0)
       fail($sformatf("%0d records never came", expect_records.size()));
     if (reset_block >= 0 && resets_done == 0) fail("core reset never applied");
-    if (restarts_seen == 0 || wipe_starts_inside == 0 || advanced_wipes == 0)
+    if (reach && (reach_epoch_last == 0 || reach_below_half == 0 ||
+                  reach_no_epoch == reach_below_half || reach_short == 0))
+      fail($sformatf(
+           "reach blocks too thin: %0d epochs on sample 1023, %0d armed without an epoch (%0d below one half), %0d at 511 chips",
+           reach_epoch_last,
+           reach_no_epoch,
+           reach_below_half,
+           reach_short
+           ));
+    if (!reach && (restarts_seen == 0 || wipe_starts_inside == 0 || advanced_wipes == 0))
       fail($sformatf(
            "sync steps too thin: %0d restarts, %0d wipes starting inside a group, %0d with an advance",
            restarts_seen,
@@ -978,12 +1109,26 @@ module ppy_correlator_tb;
            ));
     end
     $display("correlator: %0d channels, %0d blocks, %0d dumps (%0d truncated, %0d on a block edge)",
-             NUM_CHANNELS, NUM_BLOCKS, dumps_seen, truncated_seen, edge_dumps_seen);
+             NUM_CHANNELS, blocks, dumps_seen, truncated_seen, edge_dumps_seen);
     $display("correlator: %0d prompts, %0d swaps, %0d latch records, longest block %0d clocks",
              prompts_seen, swaps_seen, records_seen, max_block_clocks);
-    $display(
-        "correlator: %0d restarts, wipes starting inside a group %0d, at a group edge %0d, on a block's first sample %0d, %0d with an advance",
-        restarts_seen, wipe_starts_inside, wipe_starts_edge, wipe_starts_first, advanced_wipes);
+    if (!reach)
+      $display(
+          "correlator: %0d restarts, wipes starting inside a group %0d, at a group edge %0d, on a block's first sample %0d, %0d with an advance",
+          restarts_seen,
+          wipe_starts_inside,
+          wipe_starts_edge,
+          wipe_starts_first,
+          advanced_wipes
+      );
+    else
+      $display(
+          "correlator: at 512 chips to go %0d swaps on sample 1023 and %0d armed blocks without an epoch (%0d below one half), %0d swaps at 511",
+          reach_epoch_last,
+          reach_no_epoch,
+          reach_below_half,
+          reach_short
+      );
     $display("correlator: %0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors);
     $finish;
   end
