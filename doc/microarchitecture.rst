@@ -441,8 +441,13 @@ and the manager must hear about it inside the busy window. The scout finds
 the first code epoch of the block by bisection on the code NCO: the residual
 starts at frac - (len - chip) × 2\ :sup:`32` and takes rate × 2\ :sup:`b`
 for *b* = 9 down to 0 while it stays negative. The count of steps taken is
-the last sample before the wrap. An epoch more than 511 chips away cannot
-fall in the block, because the code rate is below half a chip a sample.
+the last sample before the wrap. From the first sample of a block to the
+last the code moves 1,023 × rate, which is just under 511.5 chips at the
+highest rate (2\ :sup:`31` - 1). A channel with more than 512 whole chips
+left (len - chip) therefore has no epoch in the block. At exactly 512 the
+fraction decides, and the bisection finds the epoch on sample 1,023 or
+none. The residual starts no lower than -2\ :sup:`41` and every trial
+stays below 2\ :sup:`40`, so its 43 bits never overflow.
 
 For example, an L5 channel at four samples a chip (rate 2\ :sup:`30`) sits
 at chip 10,200 with fraction 0 at the block start. The residual starts at
@@ -641,12 +646,16 @@ either. For this, each dump carries the code length (``code_len``) of the
 code configuration in force for its interval.
 
 ``make test-correlator`` runs the unit against a per-sample model of the
-tracking arithmetic written from the specification, four runs at 4
-channels and two at 48, two of them with a core reset in mid-traffic. The
+tracking arithmetic written from the specification, five runs at 4
+channels and three at 48, two of them with a core reset in mid-traffic. The
 stand-in manager also issues SYNC restart and wipe shadows, with and
-without an advance. All six runs pass (790,341 checks). The longest block
-was 6,545 clocks at 48 channels and 561 at 4 channels, which matches 2 +
-(``NUM_CHANNELS`` - 1) × 136 + 151 in both cases.
+without an advance. In the last run at each size (``+reach``) every channel
+runs at a code rate of 2\ :sup:`31` - 1 with a shadow always pending, and
+block starts fall 512 whole chips before the code end with fractions above
+and below one half, and 511 chips before it. All eight runs pass (906,674
+checks). The longest block was 6,545 clocks at 48 channels and 561 at 4
+channels, which matches 2 + (``NUM_CHANNELS`` - 1) × 136 + 151 in both
+cases.
 
 Area
 ~~~~
