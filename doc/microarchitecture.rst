@@ -661,9 +661,9 @@ Area
 ~~~~
 
 At the layout size ``make synth-unit UNIT=ppy_correlator UNIT_CHANNELS=8
-UNIT_LANES=64`` maps the correlator to 35,634 cells with a worst setup slack
-of +921.2 ps at the slow corner, 345 cells more than before the datapath
-clock gates. In the top-level run at the same size, made before the gates
+UNIT_LANES=64`` maps the correlator to 35,607 cells with a worst setup slack
+of +922.0 ps at the slow corner. The datapath clock gates cost 345 cells at
+this size. In the top-level run at the same size, made before the gates
 (``make synth-unit UNIT=ppy_top UNIT_CHANNELS=8 UNIT_LANES=64``),
 ``u_correlator`` is 35,358 cells, against a budget of 40,000 cells. The
 48-channel build was not measured with either target. Most of the logic is

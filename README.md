@@ -165,13 +165,15 @@ The worst setup slack is +500.8 ps with no failing endpoint, on a path in
 the loop engine's adder into its normalize shift, and the crossing bounds
 hold with the slacks of the ingress table below. The previous release gave
 642,282 cells and +514.7 ps. Both top-level runs and the 64-lane search
-run were made on this release's RTL.
+run were made on this release's RTL, except for one compare in the
+correlator's epoch scout that changed after them. That change moves the
+correlator on its own from 35,634 to 35,607 cells (the row below).
 
 Units on their own:
 
 | unit | size | worst setup slack | cells | make target |
 | --- | --- | --- | --- | --- |
-| ppy_correlator | 8 channels | +921.2 ps | 35,634 | `make synth-unit UNIT=ppy_correlator UNIT_CHANNELS=8 UNIT_LANES=64` |
+| ppy_correlator | 8 channels | +922.0 ps | 35,607 | `make synth-unit UNIT=ppy_correlator UNIT_CHANNELS=8 UNIT_LANES=64` |
 | ppy_loops | 8 channels | +662.3 ps | 39,050 | `make synth-unit UNIT=ppy_loops UNIT_CHANNELS=8 UNIT_LANES=64` |
 | ppy_loops | 48 channels | +643.9 ps | 39,024 | `make synth-unit UNIT=ppy_loops` |
 | ppy_host | 8 channels | +923.2 ps | 22,933 | `make synth-unit UNIT=ppy_host UNIT_CHANNELS=8 UNIT_LANES=64` |
@@ -180,11 +182,12 @@ Units on their own:
 | ppy_search | 64 lanes | +492.5 ps | 151,944 | `make synth-unit UNIT=ppy_search UNIT_LANES=64` |
 | ppy_search | 128 lanes | +393.9 ps | 187,425 | `make synth-unit UNIT=ppy_search UNIT_LANES=128` |
 
-The correlator row is of the first release whose wipe, carrier table index
-and tap sums are clock-gated between slot groups. The same run without the
-gates gave 35,289 cells and +913.9 ps, so the gates cost 345 cells (1%)
-with the flop count unchanged; we have not found where the combinational
-cells come from. The two search rows are of the lane array with the power
+The correlator row includes the clock gates of the wipe, carrier table
+index and tap sums between slot groups. Before the scout change a run
+without the gates gave 35,289 cells and +913.9 ps against 35,634 cells and
++921.2 ps with them, so the gates cost 345 cells (1%) with the flop count
+unchanged; we have not found where the combinational cells come from. The
+two search rows are of the lane array with the power
 banks in macros, but before the rest of the search was cut down, so they
 serve for the cost of a lane only. On this release's RTL the 64-lane run
 gives 126,019 cells and +769.1 ps, against 125,183 cells and +482.8 ps for
