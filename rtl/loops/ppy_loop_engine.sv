@@ -1,6 +1,6 @@
 // Loop update engine: one micro-program per dump on shared arithmetic units
 //
-// A fixed program of 91 operations runs over a small register file and
+// A fixed program of 90 operations runs over a small register file and
 // four pipelined units (multiplier, adder, gain table, CORDIC). Operations
 // issue in order, one a clock, and wait only for their own operands, so
 // independent steps overlap in the unit pipelines. The dump and state inputs
@@ -44,7 +44,7 @@ module ppy_loop_engine
     output loop_state_t        done_state
 );
 
-  localparam int PROGRAM_LENGTH = 91;
+  localparam int PROGRAM_LENGTH = 90;
   localparam int PC_W = $clog2(PROGRAM_LENGTH);
   localparam int TERM_OFFSET = 48;
   localparam int PF_W = EXP_W + MANT_W;
@@ -137,17 +137,16 @@ module ppy_loop_engine
       op(OP_ADD, R_FREQ, R_FREQ, R_TEMP0),
       op(OP_TERM, R_TEMP0, R_DLL_ERROR, R_GAIN1),
       op(OP_DIFF_WORD, R_CARRIER_STEP, R_CARRIER_WORD, R_LAST_CARRIER),
-      op(OP_ADD, R_CODE, R_CODE, R_CODE_WORD),
+      op(OP_ADD_SAT, R_CODE, R_CODE, R_CODE_WORD),
       op(OP_IMUL, R_TEMP1, R_CARRIER_STEP, R_RATIO, FIELD_LOW_U, FIELD_LOW_U, 6'd0),
       op(OP_IMUL, R_TEMP2, R_CARRIER_STEP, R_RATIO, FIELD_LOW_U, FIELD_HIGH_U, 6'd16),
       op(OP_IMUL, R_TEMP3, R_CARRIER_STEP, R_RATIO, FIELD_HIGH_S, FIELD_LOW_U, 6'd16),
       op(OP_IMUL, R_TEMP4, R_CARRIER_STEP, R_RATIO, FIELD_HIGH_S, FIELD_HIGH_U, 6'd32),
-      op(OP_ADD, R_TEMP0, R_CODE, R_TEMP0),
       op(OP_ADD, R_TEMP1, R_TEMP1, R_TEMP2),
       op(OP_ADD, R_TEMP2, R_TEMP3, R_TEMP4),
       op(OP_ADD, R_TEMP1, R_TEMP1, R_TEMP2),
-      op(OP_ADD, R_CODE, R_CODE, R_TEMP1),
-      op(OP_CLAMP_RATE, R_CODE_WORD, R_TEMP0, R_TEMP1),
+      op(OP_ADD_SAT, R_CODE, R_CODE, R_TEMP1),
+      op(OP_CLAMP_RATE, R_CODE_WORD, R_CODE, R_TEMP0),
       op(OP_END, R_ZERO, R_ZERO, R_ZERO)
   };
 
@@ -467,6 +466,8 @@ module ppy_loop_engine
   logic          [63:0] alu_a_q;
   logic          [63:0] alu_b_q;
   logic          [63:0] alu_sum_q;
+  logic                 alu_sign_a_q;
+  logic                 alu_sign_b_q;
   logic signed   [33:0] norm_value_q [4];
   logic signed   [ 6:0] norm_shift_q;
   logic          [63:0] alu_result_q;
@@ -536,10 +537,9 @@ module ppy_loop_engine
     row_pf = pf_t'(alu_a_q[PF_W-1:0]);
     row_shift = -(12'(row_pf.exponent) + 12'sd10);
     unique case (alu_opcode_q[0])
-      OP_ADD: alu_sum = alu_a_q + alu_b_q;
+      OP_ADD, OP_ADD_SAT, OP_CLAMP_RATE: alu_sum = alu_a_q + alu_b_q;
       OP_SUB: alu_sum = alu_a_q - alu_b_q;
       OP_DIFF_WORD: alu_sum = {{32{word_diff[31]}}, word_diff};
-      OP_CLAMP_RATE: alu_sum = alu_a_q + alu_b_q;
       OP_ADD_HALF: alu_sum = half_sum[64:1];
       OP_ROW: begin
         if (row_shift <= 0) alu_sum = 64'd512;
@@ -555,12 +555,16 @@ module ppy_loop_engine
       alu_opcode_q[1] <= alu_opcode_q[0];
       alu_dest_q[1]   <= alu_dest_q[0];
       alu_sum_q       <= alu_sum;
+      alu_sign_a_q    <= alu_a_q[63];
+      alu_sign_b_q    <= alu_b_q[63];
       norm_value_q    <= norm_value;
       norm_shift_q    <= norm_shift;
     end
   end
 
   logic        [63:0] alu_result;
+  logic               alu_overflow;
+  logic        [63:0] alu_saturated;
   logic signed [31:0] high_word;
   logic        [16:0] row_rounded;
   logic               rate_limited;
@@ -579,17 +583,25 @@ module ppy_loop_engine
                                       ((high_word[30:22] == start_code_len[8:0]) &&
                                        (high_word[21:0] != '0)));
 
+  // Saturating add
+  //
+  // The overflow is decided here from the operand signs, not in the adder's
+  // stage, to keep it off the 64-bit carry path.
+  assign alu_overflow = (alu_sign_a_q == alu_sign_b_q) && (alu_sum_q[63] != alu_sign_a_q);
+  assign alu_saturated = alu_overflow ? {alu_sign_a_q, {63{!alu_sign_a_q}}} : alu_sum_q;
+
   always_comb begin
-    high_word   = alu_sum_q[63:32];
+    high_word   = alu_saturated[63:32];
     row_rounded = (alu_sum_q[16:0] + 17'd1) >> 1;
     alu_result  = alu_sum_q;
     unique case (alu_opcode_q[1])
+      OP_ADD_SAT: alu_result = alu_saturated;
       OP_CLAMP_RATE: begin
         if (high_word < 1) alu_result = 64'd1;
         else if (rate_over) alu_result = {33'd0, rate_limit};
         else alu_result = {32'd0, high_word};
       end
-      OP_ROW:  alu_result = (row_rounded > 17'd256) ? 64'd256 : 64'(row_rounded);
+      OP_ROW: alu_result = (row_rounded > 17'd256) ? 64'd256 : 64'(row_rounded);
       OP_NORM_PROMPT, OP_NORM_EARLY_LATE, OP_NORM_PAIR: begin
         for (int k = 0; k < 4; k++) begin
           if (norm_shift_q > 0) alu_result[16*k+:16] = 16'(norm_value_q[k] >>> norm_shift_q);

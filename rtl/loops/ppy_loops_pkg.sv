@@ -138,6 +138,7 @@ package ppy_loops_pkg;
     OP_CHUNK,
     // adder
     OP_ADD,
+    OP_ADD_SAT,
     OP_SUB,
     OP_ADD_HALF,
     OP_DIFF_WORD,
