@@ -35,10 +35,16 @@ module ppy_loops_checker
     input logic [LEVEL_W-1:0] update_level,
     input logic               engine_idle,
     input logic               engine_start,
-    input logic               finish
+    input logic               finish,
+
+    // verilator lint_off UNUSEDSIGNAL
+    input dump_t        dump_q,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic  [31:0] code_word
 );
 
   localparam int MAX_LATENCY = 10000;
+  localparam logic [63:0] RATE_MAX = 64'h7fff_ffff;
 
   // Dumps are never refused
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
@@ -85,6 +91,19 @@ module ppy_loops_checker
   else $error("loops: update FIFO overflow");
 
   assert property (@(posedge core_clk) disable iff (!core_rst_n) engine_start |-> engine_idle);
+
+  // Code rate word within 1 and min(2^31 - 1, len << 22). TRK never admits a
+  // length of 0, for which the word is 1.
+  logic [63:0] length_limit;
+  logic [63:0] rate_limit;
+
+  assign length_limit = 64'(dump_q.code_len) << 22;
+  assign rate_limit   = (length_limit < RATE_MAX) ? length_limit : RATE_MAX;
+
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   engine_done |-> code_word != '0 &&
+                   (64'(code_word) <= rate_limit || code_word == 32'd1))
+  else $error("loops: code rate word %h outside 1 and %h", code_word, rate_limit);
 
   // Valid and data hold until taken
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
