@@ -717,13 +717,13 @@ control sequence per dump is:
 Loop engine
 ~~~~~~~~~~~
 
-``ppy_loop_engine`` runs one fixed micro-program of 91 operations per dump.
+``ppy_loop_engine`` runs one fixed micro-program of 90 operations per dump.
 Operations issue in order, one a clock, and an operation waits only while
 one of its registers has a result pending. The program is ordered by a list
 schedule over its data dependences, so that independent steps fill the gaps
 of the unit pipelines, and the adds of the filter update run as trees. With
-the unit latencies below the schedule takes 111 clocks from start to done,
-and a dump 115 clocks in the unit with its four control states, against the
+the unit latencies below the schedule takes 114 clocks from start to done,
+and a dump 118 clocks in the unit with its four control states, against the
 136 that 48 back-to-back dumps allow. Four pipelined units share the work:
 
 .. list-table::
@@ -737,7 +737,7 @@ and a dump 115 clocks in the unit with its four control states, against the
      - operands, then one 17 × 17 product, then normalize (gain products) or shift (filter terms and the pieces of the rate rescale)
    * - adder
      - 3
-     - operands, then one 64-bit add or subtract (or the largest of four magnitudes for a normalization), then clamp (the code rate word against 1 and *W*\ :sub:`max`), round or normalize shift
+     - operands, then one 64-bit add or subtract (or the largest of four magnitudes for a normalization), then saturation and clamp (the code rate word against 1 and *W*\ :sub:`max`), round or normalize shift
    * - gain table
      - 3
      - registered ROM entry and step (``ppy_loop_gain_table``), then step times fraction, then interpolated value and normalization
@@ -759,13 +759,13 @@ RAM because the program reads two operands and the units write up to four
 results in one clock.
 
 ``make synth-unit UNIT=ppy_loops UNIT_CHANNELS=8 UNIT_LANES=64`` gives
-39,050 cells with the dump FIFO and the state in 21 RAM macros, and a worst
-setup slack of +662.3 ps at the slow corner on the synthesized netlist.
+39,053 cells with the dump FIFO and the state in 21 RAM macros, and a worst
+setup slack of +619.0 ps at the slow corner on the synthesized netlist.
 Without the code rate limit it gave 38,965 cells in 20 macros and +536.1 ps.
 The 14 bits of the code length take the dump FIFO from 13 macros of 46
 bits to 14 at this size. The worst path ends at the normalize shift
 amount, after the largest of four magnitudes in the adder's second stage,
-and the clamp is not among the 20 worst paths.
+and the saturation and the clamp are not among the 20 worst paths.
 ``make synth-unit UNIT=ppy_loops`` gave 39,024 cells in 15 macros and
 +643.9 ps at full size, measured before the BOC spacing factor's floor was
 lowered from 8,192 to 256. Note that the flow keeps the netlist of an
@@ -780,19 +780,33 @@ interval ratios exactly one. The ratio operation runs the CORDIC in its
 ratio form on the two mantissas and adds the exponent difference of the two
 lengths when it writes the result.
 
-The last stage of the adder clamps the code rate word to 1 and
-*W*\ :sub:`max` = min(2\ :sup:`31` - 1, len × 2\ :sup:`22`), after the
-add of *C*' and the proportional term. Only the word written to
-``R_CODE_WORD`` is limited, and *C*' goes back to the state unchanged. The
-length is the dump's ``code_len``, read in place like the other dump
-fields. The signed high word of the sum never exceeds 2\ :sup:`31` - 1,
-so the stage compares only for codes shorter than 512 chips. Their limit
-len × 2\ :sup:`22` has 22 low zero bits, and we compare 9 bits and OR the
-22 low bits of the word instead of using a wide add. A length of 0, which
-TRK never admits, gives the word 1. Note that a rate pushed past
-2\ :sup:`31` - 1 wraps the 64-bit sum modulo 2\ :sup:`64`, as the
-specification has it, and the word then becomes 1. A channel at the top
-of the admitted range therefore has no room above it.
+The last stage of the adder saturates and clamps the code rate. The add
+stage registers the signs of both operands with the sum, and the last stage
+finds an overflow where the operands have the same sign and the sum has the
+other. It then takes 2\ :sup:`63` - 1 or -2\ :sup:`63` in place of the
+sum. Deciding it a stage late keeps it off the 64-bit carry path. The code
+loop runs its three additions in the order of the specification, each
+waiting for the one before:
+
+#. ``OP_ADD_SAT`` adds T(*e*\ :sub:`d`, *k*\ :sub:`2`) to *C* and
+   saturates.
+#. ``OP_ADD_SAT`` adds the carrier aiding product to that and saturates,
+   which gives *C*'. The four partial products are summed with plain adds,
+   because the whole product always fits in 64 bits.
+#. ``OP_CLAMP_RATE`` adds T(*e*\ :sub:`d`, *k*\ :sub:`1`) to *C*',
+   saturates, and clamps the high word to 1 and *W*\ :sub:`max` =
+   min(2\ :sup:`31` - 1, len × 2\ :sup:`22`).
+
+Only the word written to ``R_CODE_WORD`` is clamped, and *C*' goes back
+to the state as the second add left it. A sum pushed past
+2\ :sup:`63` - 1 writes 0x7FFF_FFFF, or the lower limit of a short code,
+and one pushed below -2\ :sup:`63` writes 1. The length is the dump's
+``code_len``, read in place like the other dump fields. The saturated
+high word never exceeds 2\ :sup:`31` - 1, so the stage compares only for
+codes shorter than 512 chips. Their limit len × 2\ :sup:`22` has 22 low
+zero bits, and we compare 9 bits and OR the 22 low bits of the word instead
+of using a wide add. TRK never admits a length of 0, for which the word
+is 1.
 
 The truncated-dump term S(*R*', q) is formed from the stored rate *R*
 rather than from *R*', early in the program while the CORDIC works on the
@@ -839,8 +853,9 @@ Checks
 ``ppy_loops_checker`` holds that a dump is only offered while the dump
 FIFO has room, the FIFO level stays within ``NUM_CHANNELS`` and no pop meets
 an empty FIFO, the output FIFOs do not overflow, the engine only starts when
-idle, a waiting update or record holds its value, and each dump finishes
-within 10,000 clocks of its arrival.
+idle, a waiting update or record holds its value, each code rate word
+written lies between 1 and *W*\ :sub:`max`, and each dump finishes within
+10,000 clocks of its arrival.
 
 ``make test-loops`` also checks all outputs bit-exactly against a C++
 model written from the specification and measures the loop noise
@@ -2542,7 +2557,7 @@ The places where the rule shapes the design:
    * - streamer addresses (``ppy_code_streamer``)
      - both candidate addresses are summed ahead of the request select
    * - loops engine (``ppy_loop_engine``)
-     - 17 × 17 products only, with the 32 × 32 product of the code loop aiding split into four partial products that the program adds
+     - 17 × 17 products only, with the 32 × 32 product of the code loop aiding split into four partial products that the program adds, and the overflow of a saturating add decided in the stage after the 64-bit add from the registered operand signs
    * - CORDIC (``ppy_loop_cordic``)
      - one iteration a stage, 16 stages
    * - TRK arithmetic (``ppy_chan_mgr_trk``)
