@@ -17,7 +17,9 @@ arithmetic. The replica streams were then changed to hold the first code
 word and to open a pass only on a complete preload, and a review of that
 plan gave the rows marked R6. The ACQ rate check and the loops' limit on
 the code rate word then closed R6-2 and a code period shorter than a
-block, and a review of those two changes gave the rows marked R7.
+block, and a review of those two changes gave the rows marked R7. A review
+of the top of the admitted code rate range, near half a chip a sample, gave
+the rows marked R8.
 
 .. list-table::
    :header-rows: 1
@@ -483,11 +485,11 @@ block, and a review of those two changes gave the rows marked R7.
        sum past 2\ :sup:`63` clamps to the limit if taken exactly but to 1
        if it wraps.
      - low
-     - The specification now states the wrap modulo 2\ :sup:`64`, as the
-       design and the model compute it. A word within the DLL's reach of
-       2\ :sup:`31` - 1 can therefore fall to 1, which is listed in the
-       known issues.
-     - None.
+     - The specification takes the sum exactly and saturates it to s64
+       before its bits 63:32 are read, so a sum past 2\ :sup:`63` - 1
+       writes 2\ :sup:`31` - 1 (see R8-1).
+     - ``make test-loops-main``, ``make tb-trk_rate_top`` and
+       ``make tb-trk_rate_top_full``.
    * - R7-7
      - The specification does not say whether the old task writes a last
        dump when its closing epoch is the first sample of the block in
@@ -507,3 +509,62 @@ block, and a review of those two changes gave the rows marked R7.
        27 at 512 lanes. The microarchitecture gives these figures.
      - ``make test-search`` and ``make search-targets`` run the fastest
        admitted rate.
+   * - R8-1
+     - A 1,023-chip code at two samples a chip runs at the code rate word
+       0x7FFF_FF00, which TRK admits, and its first dump reseeds *C* to
+       0x7FFF_FF00 × 2\ :sup:`32`, 255 words below 2\ :sup:`63`. A DLL
+       correction of 8,900 words took the sum inside the word's clamp past
+       2\ :sup:`63`. Its bits 63:32 then read 0x8000_21C4, a negative s32,
+       so the word written was 1 and the channel was lost. A push that took
+       *C* itself past 2\ :sup:`63` wrapped the state to near
+       -2\ :sup:`63` as well.
+     - high for admitted settings that no real signal reaches
+     - *C* and the sum inside the clamp saturate to s64 in the order of
+       Loop arithmetic, Filter update: *C*' = sat(sat(*C* +
+       T(*e*\ :sub:`d`, *k*\ :sub:`2`)) + dW · ``carrier_ratio``), and the
+       word comes from sat(*C*' + T(*e*\ :sub:`d`, *k*\ :sub:`1`)). The
+       loop engine's adder has a saturating add, whose overflow is decided
+       in its last stage from the registered operand signs, and the code
+       loop runs its three adds in that order. From 512 chips on,
+       *C*' = 2\ :sup:`63` - 1 gives exactly the word *W*\ :sub:`max` =
+       2\ :sup:`31` - 1, so *C* never winds up above the word, and the word
+       falls on the first update after the DLL error turns.
+     - ``make tb-trk_rate_top``, ``make tb-trk_rate_top_full`` and
+       ``make test-loops-main``.
+   * - R8-2
+     - A 1,023-chip code at two samples a chip runs at 0x7FFF_FFFF with a
+       RECFG pending at the next code epoch. A block starts at chip 511
+       with the fraction 0xC000_0000, 512 whole chips before the code end.
+       The block reaches 0xC000_0000 + 1,023 × 0x7FFF_FFFF = 512.25 ×
+       2\ :sup:`32` - 1,023, so its epoch is on sample 1,023 and the swap
+       is due there. The epoch scout called every channel with 512 chips or
+       more to go out of reach, so ``a_scout_first_epoch`` failed, and
+       without the checker the swap came one code period (2,046 samples)
+       late. A 512-chip code at this rate starts each block at chip 0 while
+       its epochs stay on sample 1,023, for up to 2\ :sup:`21` blocks
+       (52 s), and no swap lands in that time.
+     - high for admitted settings that no real signal reaches
+     - The scout calls a channel out of reach only when more than 512
+       whole chips are left, and the bisection decides at 512. A block
+       moves the code 1,023 × rate, just under 511.5 chips, so 513 chips
+       left never reach an epoch, and 512 reach one only on sample 1,023,
+       from the rate 0x7FDF_F7FE up (at 0x7FFF_FFFF with a fraction of
+       0x8000_03FF or more). The microarchitecture's Setup and the epoch
+       scout section gives this reach.
+     - ``make tb-epoch_last_sample``, ``make tb-epoch_last_sample_full``
+       and ``make test-correlator``.
+   * - R8-3
+     - Two sentences of Loop arithmetic, Filter update stopped being true
+       once sums into *C* saturate. With *C* at 0x7FFF_FFFF ×
+       2\ :sup:`32` and ``carrier_ratio`` 0x8000_0000, a carrier step of
+       +1,000 words saturates *C*, and the step back leaves the word at
+       0x7FFF_FE0B, so the code rate no longer follows ``carrier_ratio`` ·
+       carrier word. A ``carrier_ratio`` of 0xFFFF_FFFF with a carrier
+       swept down by half the sample rate takes *C* to -2\ :sup:`63`, so
+       saturation does not matter only at the top of the range.
+     - low (text)
+     - The specification says that the code rate follows the carrier until
+       a sum into *C* saturates, and gives both cases.
+     - ``make test-loops-main`` takes *C* to 2\ :sup:`63` - 1 and to
+       -2\ :sup:`63` by carrier aiding and back, bit-exactly against the
+       model.

@@ -2275,7 +2275,8 @@ does not change and the dump is not truncated, *R*'' = *R*' and *F*
 advances by *R*'.
 Truncation happens only where the words are formed. Because *C* accumulates the carrier word changes
 times the ratio, the code rate follows the carrier as ``carrier_ratio`` ·
-carrier word, as TRK sets it up.
+carrier word, as TRK sets it up, until a sum into *C* saturates. The part
+of the sum beyond the limit is lost, and the DLL takes up the difference.
 
 *W*\ :sub:`max` is the largest code rate that TRK admits, so a code period
 never lasts less than a block and at most one code epoch falls in a block.
@@ -2284,10 +2285,16 @@ limited, not *C*'. For example, a 64-chip code at 16 input samples a chip
 runs at exactly len × 2\ :sup:`22` = 0x1000_0000 with no Doppler, so a DLL
 correction that would raise the word writes 0x1000_0000 instead.
 
-Saturation matters only at the top of the range, near half a chip a sample.
-A 1,023-chip code at two input samples a chip with the word 0x7FFF_FF00 has
-255 words of room, so a DLL correction of 8,900 words writes 0x7FFF_FFFF.
-The word falls again as soon as the DLL error turns.
+Saturation matters mostly at the top of the range, near half a chip a
+sample. A 1,023-chip code at two input samples a chip with the word
+0x7FFF_FF00 has 255 words of room, so a DLL correction of 8,900 words writes
+0x7FFF_FFFF. The word falls again as soon as the DLL error turns. Note that
+carrier aiding alone can reach either end. For example, with *C* at
+0x7FFF_FFFF × 2\ :sup:`32` and ``carrier_ratio`` = 0x8000_0000, a carrier
+step of +1,000 words saturates *C*, and the step back leaves the word at
+0x7FFF_FE0B, 500 words lower than before. A ``carrier_ratio`` of
+0xFFFF_FFFF with a carrier swept down by half the sample rate takes *C* to
+-2\ :sup:`63`, where the word is held at 1.
 
 Outputs
 ~~~~~~~
