@@ -137,6 +137,64 @@ int64_t term(int16_t d, Pf g) {
 
 int64_t add(int64_t a, int64_t b) { return int64_t(uint64_t(a) + uint64_t(b)); }
 
+// Exact sum held to s64
+constexpr int64_t saturate(__int128 v) {
+    return v > INT64_MAX ? INT64_MAX : v < INT64_MIN ? INT64_MIN : int64_t(v);
+}
+
+struct CodeUpdate {
+    int64_t state;
+    int64_t word;
+};
+
+// Code rate state C' and word Wr from C, T(e_d, k1), T(e_d, k2) and dW times carrier_ratio.
+// The word, not the state, is held to the rate that TRK admits for the code length.
+constexpr CodeUpdate code_update(int64_t code, int64_t proportional, int64_t integral, int64_t aid,
+                                 int64_t wmax) {
+    const int64_t state = saturate(__int128(saturate(__int128(code) + integral)) + aid);
+    const int64_t word = saturate(__int128(state) + proportional) >> 32;
+    return {state, word < 1 ? 1 : word > wmax ? wmax : word};
+}
+
+// Hand-worked saturation cases
+
+// 0x7FFF_FF00 with a DLL correction of 8,900 words writes 0x7FFF_FFFF, and C keeps its value
+static_assert(code_update(0x7FFFFF00LL << 32, 8900LL << 32, 0, 0, 0x7FFFFFFF).word == 0x7FFFFFFF);
+static_assert(code_update(0x7FFFFF00LL << 32, 8900LL << 32, 0, 0, 0x7FFFFFFF).state ==
+              0x7FFFFF0000000000LL);
+
+// 300 words into C from 255 words below the top hold C at 2^63 - 1
+static_assert(code_update(0x7FFFFF00LL << 32, 0, 300LL << 32, 0, 0x7FFFFFFF).state ==
+              0x7FFFFFFFFFFFFFFFLL);
+static_assert(code_update(0x7FFFFF00LL << 32, 0, 300LL << 32, 0, 0x7FFFFFFF).word == 0x7FFFFFFF);
+
+// a turn of 4,096 words down from the top
+static_assert(code_update(INT64_MAX, 0, -(0x1000LL << 32), 0, 0x7FFFFFFF).state ==
+              0x7FFFEFFFFFFFFFFFLL);
+static_assert(code_update(INT64_MAX, 0, -(0x1000LL << 32), 0, 0x7FFFFFFF).word == 0x7FFFEFFF);
+
+// the DLL sum saturates before the aiding is added: 2^63 - 51, where one sum would give 2^63 - 1
+static_assert(code_update(INT64_MAX - 10, 0, 100, -50, 0x7FFFFFFF).state ==
+              0x7FFFFFFFFFFFFFCDLL);
+
+// aiding of 1,000 carrier words at a ratio of 0xFFFF_FFFF from 255 words below the top
+static_assert(code_update(0x7FFFFF00LL << 32, 0, 0, 1000LL * 0xFFFFFFFFLL, 0x7FFFFFFF).state ==
+              INT64_MAX);
+
+// the largest aiding down, -2^31 times 0xFFFF_FFFF, from -2^62
+static_assert(code_update(-(1LL << 62), 0, 0, -(1LL << 31) * 0xFFFFFFFFLL, 0x7FFFFFFF).state ==
+              INT64_MIN);
+
+// C held at -2^63 from 5 above it, the word clamps to 1, and C climbs back from -2^63
+static_assert(code_update(INT64_MIN + 5, -(1LL << 40), -10, -1, 0x7FFFFFFF).state == INT64_MIN);
+static_assert(code_update(INT64_MIN + 5, -(1LL << 40), -10, -1, 0x7FFFFFFF).word == 1);
+static_assert(code_update(INT64_MIN, 0, 1LL << 62, 0, 0x7FFFFFFF).state == -(1LL << 62));
+static_assert(code_update(INT64_MIN, 0, 1LL << 62, 0, 0x7FFFFFFF).word == 1);
+
+// below 512 chips only the word is limited, to len << 22
+static_assert(code_update(0x20000000LL << 32, 0, 0, 0, 64LL << 22).state == 0x2000000000000000LL);
+static_assert(code_update(0x20000000LL << 32, 0, 0, 0, 64LL << 22).word == 0x10000000);
+
 void load_table(const char *path) {
     FILE *f = fopen(path, "r");
     if (!f) {
@@ -302,6 +360,12 @@ void loops_model_gains(int pll_bw, int fll_bw, int dll_bw, int samples, int earl
     dll_gains[1] = value(g.k2);
 }
 
+// Code rate state C of a channel, 0 when it has none
+long long loops_model_code_state(int channel) {
+    const auto found = states.find(channel);
+    return found == states.end() ? 0 : found->second.code;
+}
+
 // Every dump produces an update; returns 1
 int loops_model_dump(int channel, int task, int flags, int carrier_freq, int code_rate, int ratio,
                      int pll_bw, int fll_bw, int dll_bw, int samples, int next_samples,
@@ -375,11 +439,10 @@ int loops_model_dump(int channel, int task, int flags, int carrier_freq, int cod
     uint32_t wc = uint32_t(uint64_t(add(s.freq, term(pll, g.g1))) >> 32);
     int32_t dw = int32_t(wc - s.last_carrier);
     int64_t aid = int64_t(dw) * int64_t(uint32_t(ratio));
-    s.code = add(add(s.code, term(dll, g.k2)), aid);
-    // the word, not the state, is held to the rate that TRK admits for the code length
     const int64_t wmax = std::min<int64_t>(0x7fffffff, int64_t(code_len) << 22);
-    int64_t wr = asr(add(s.code, term(dll, g.k1)), 32);
-    wr = std::min<int64_t>(std::max<int64_t>(wr, 1), wmax);
+    const CodeUpdate code = code_update(s.code, term(dll, g.k1), term(dll, g.k2), aid, wmax);
+    s.code = code.state;
+    const int64_t wr = code.word;
 
     s.last_carrier = wc;
     s.last_epoch = epoch;

@@ -44,6 +44,7 @@ module tb_loops;
     output int fll_error,
     output int dll_error
   );
+  import "DPI-C" function longint loops_model_code_state(input int channel);
   import "DPI-C" function void loops_model_gains(
     input  int  pll_bw,
     input  int  fll_bw,
@@ -111,6 +112,7 @@ module tb_loops;
     nco_update_t updates [$];
     int          errors;
     int          checked;
+    int          shown;
 
     function void check_record(record_t got);
       record_t want;
@@ -123,7 +125,8 @@ module tb_loops;
       checked++;
       if (got !== want) begin
         errors++;
-        if (errors < 10)
+        shown++;
+        if (shown < 10)
           $display(
               "ERROR record type %0d channel %0d\n  got  %h\n  want %h",
               want.rtype,
@@ -145,7 +148,20 @@ module tb_loops;
       checked++;
       if (got !== want) begin
         errors++;
-        if (errors < 10) $display("ERROR update\n  got  %h\n  want %h", got, want);
+        shown++;
+        if (shown < 10)
+          $display(
+              "ERROR update channel %0d (code, carrier, block, task)\n  got  %h %h %h %0d\n  want %h %h %h %0d",
+              got.channel,
+              got.code_rate,
+              got.carrier_freq,
+              got.dump_block,
+              got.task_id,
+              want.code_rate,
+              want.carrier_freq,
+              want.dump_block,
+              want.task_id
+          );
       end
     endfunction
 
@@ -162,12 +178,32 @@ module tb_loops;
   int last_pll_error;
   int last_carrier_word;
   int last_code_word;
+  int last_dll_error;
 
   always @(posedge core_clk) begin
     if (core_rst_n && loops_host_record_valid && host_loops_record_ready)
       board.check_record(loops_host_record);
     if (core_rst_n && loops_mgr_update_valid && mgr_loops_update_ready)
       board.check_update(loops_mgr_update);
+  end
+
+  // Outputs of the ordinary channels that run beside the saturation cases
+  localparam int OrdinaryFirst = 16;
+  localparam int OrdinaryCount = 8;
+  nco_update_t captured_updates[$];
+  record_t     captured_records[$];
+
+  function automatic bit ordinary_channel(int channel);
+    return channel >= OrdinaryFirst && channel < OrdinaryFirst + OrdinaryCount;
+  endfunction
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && loops_host_record_valid && host_loops_record_ready &&
+        ordinary_channel(int'(loops_host_record.channel)))
+      captured_records.push_back(loops_host_record);
+    if (core_rst_n && loops_mgr_update_valid && mgr_loops_update_ready &&
+        ordinary_channel(int'(loops_mgr_update.channel)))
+      captured_updates.push_back(loops_mgr_update);
   end
 
   always @(negedge core_clk) begin
@@ -233,6 +269,7 @@ module tb_loops;
       last_pll_error = pll;
       last_carrier_word = carrier;
       last_code_word = code;
+      last_dll_error = dll;
       if (host_loops_update_records) begin
         rec.rtype = REC_UPDATE;
         rec.flags = d.flags;
@@ -1126,6 +1163,345 @@ within %.0f s, envelope without the RECFG %.3f deg, cut transient %.3f deg; word
             ok && board.errors == start_errors && board.empty() && board.checked > start_checked);
   endtask
 
+  // Code rate saturation
+
+  localparam int WordTop = 32'h7fff_ffff;
+  localparam longint StateTop = 64'sh7fff_ffff_ffff_ffff;
+  localparam longint StateBottom = 64'sh8000_0000_0000_0000;
+
+  dump_t ordinary_dumps[$];
+  int    ordinary_sent;
+  int    stepped_sent;
+  bit    mixing = 1'b0;
+
+  // While mixing, every 16th stepped dump is followed by one of an ordinary channel
+  task automatic interleave_ordinary();
+    stepped_sent++;
+    if (mixing && stepped_sent % 16 == 0 && ordinary_sent < ordinary_dumps.size()) begin
+      send(ordinary_dumps[ordinary_sent]);
+      ordinary_sent++;
+    end
+  endtask
+
+  // Outputs checked and mismatched since a case started, for its verdict line
+  function automatic string tally(int start_checked, int start_errors);
+    return $sformatf("%0d outputs, %0d mismatched", board.checked - start_checked,
+                     board.errors - start_errors);
+  endfunction
+
+  function automatic logic [7:0] legal_bandwidth(int bw, int samples);
+    while (longint'(bw) * samples > 163680000) bw = bw >> 1;
+    return 8'(bw);
+  endfunction
+
+  // A channel whose dumps carry the words of its own last update, as the correlator's do
+  class SteppedChannel;
+    int          channel;
+    int          task_id;
+    int          code_len;
+    int          early_spacing;
+    int          ratio;
+    int          carrier_word;
+    int          code_word;
+    int          samples;
+    int          previous_samples;
+    int          updates;
+    longint      epoch;
+    real         phase;
+    generation_t generation;
+
+    function new(int channel, int task_id, int code_len, int early_spacing, int ratio,
+                 int carrier_word, int code_word, int samples);
+      this.channel = channel;
+      this.task_id = task_id;
+      this.code_len = code_len;
+      this.early_spacing = early_spacing;
+      this.ratio = ratio;
+      this.carrier_word = carrier_word;
+      this.code_word = code_word;
+      this.samples = samples;
+      this.previous_samples = samples;
+      this.updates = 0;
+      this.epoch = 4096;
+      this.phase = 0.0;
+      this.generation = '0;
+    endfunction
+  endclass
+
+  // One update of a stepped channel. The prompt turns by rotation cycles over the interval, and
+  // the early and late taps, one chip apart, see code_error chips, so e_d is about
+  // code_error times 2^16. A new interval length opens a generation, as a RECFG swap does.
+  task automatic step(SteppedChannel ch, int next_samples, real rotation, real code_error,
+                      int pll_bw, int fll_bw, int dll_bw);
+    dump_t d = '0;
+    real   amplitude = 1.0e6;
+    int    widest = (next_samples > ch.samples) ? next_samples : ch.samples;
+    bit    new_generation = (ch.updates == 0) || (ch.samples != ch.previous_samples);
+    ch.phase += rotation;
+    ch.phase -= $floor(ch.phase);
+    ch.epoch += longint'(ch.samples);
+    if (new_generation) ch.generation++;
+    d.loop.tcoh_samples = TCOH_SAMPLES_W'(ch.samples);
+    d.next_tcoh_samples = TCOH_SAMPLES_W'(next_samples);
+    d.loop.pll_bw = legal_bandwidth(pll_bw, widest);
+    d.loop.fll_bw = legal_bandwidth(fll_bw, widest);
+    d.loop.dll_bw = legal_bandwidth(dll_bw, widest);
+    d.early_spacing = SPACING_W'(ch.early_spacing);
+    d.code_len = CHIP_W'(ch.code_len);
+    d.modulation = MOD_BPSK;
+    d.carrier_ratio = ch.ratio;
+    d.carrier_freq = ch.carrier_word;
+    d.code_rate = ch.code_word;
+    d.flags[FLAG_WIPED] = 1'b1;
+    d.flags[FLAG_FIRST_OF_TASK] = (ch.updates == 0);
+    d.flags[FLAG_FIRST_OF_GEN] = new_generation;
+    d.sums[TAP_P] = '{
+        32'(int'(amplitude * $sin(TWO_PI * ch.phase))),
+        32'(int'(amplitude * $cos(TWO_PI * ch.phase)))
+    };
+    d.sums[TAP_E] = '{0, 32'(int'(amplitude * (0.5 + code_error)))};
+    d.sums[TAP_L] = '{0, 32'(int'(amplitude * (0.5 - code_error)))};
+    d.epoch_time = 48'(ch.epoch);
+    d.generation = ch.generation;
+    d.task_id = 8'(ch.task_id);
+    d.channel = CHAN_W'(ch.channel);
+    send(d);
+    ch.carrier_word = last_carrier_word;
+    ch.code_word = last_code_word;
+    ch.previous_samples = ch.samples;
+    ch.samples = next_samples;
+    ch.updates++;
+    if ($test$plusargs("trace"))
+      $display("  channel %0d update %0d: N %0d, e_d %0d, carrier %h, code %h, C %h", ch.channel,
+               ch.updates, d.loop.tcoh_samples, last_dll_error, last_carrier_word,
+               last_code_word, loops_model_code_state(ch.channel));
+    interleave_ordinary();
+  endtask
+
+  // DLL pushes at the top of the range, on codes of 1,023 and 600 chips at two samples a chip
+  // reseeded 255 words below 2^31 - 1 or at it, with bandwidth codes 252 to 255. Over one code
+  // period T(e_d, k1) carries the word past 2^31 - 1 while C stays below 2^63. Over 100 periods
+  // a smaller error lets T(e_d, k2) take C itself to 2^63 - 1 after a few updates. Then the
+  // error turns. The word must stay at 2^31 - 1 once pushed past it and fall on every update
+  // after the turn.
+  task automatic test_rate_saturation_dll();
+    int lengths[2] = '{1023, 600};
+    int starts[2] = '{32'h7fff_ff00, 32'h7fff_ffff};
+    int start_errors = board.errors;
+    int start_checked = board.checked;
+    int case_index = 0;
+    bit ok = 1;
+    update_ready_percent = 100;
+    record_ready_percent = 100;
+    board.shown = 0;
+    foreach (lengths[n]) begin
+      foreach (starts[s]) begin
+        for (int path = 0; path < 2; path++) begin
+          bit  integral = (path == 1);
+          int  pushes = integral ? 12 : 6;
+          int  samples = (integral ? 200 : 2) * lengths[n];
+          real error = integral ? 0.03 : 0.2;
+          int  held = 0;
+          int  saturated = 0;
+          int  fell = 0;
+          for (int bw = 252; bw <= 255; bw++) begin
+            SteppedChannel ch = new(32 + case_index % 8, 100 + case_index, lengths[n], 1, 0,
+                                    32'h0100_0000, starts[s], samples);
+            int previous = starts[s];
+            case_index++;
+            for (int k = 0; k < pushes + 6; k++) begin
+              step(ch, samples, 0.0, (k < pushes) ? error : -error, 0, 0, bw);
+              if (k < pushes && ch.code_word == WordTop) held++;
+              if (k < pushes && loops_model_code_state(ch.channel) == StateTop) saturated++;
+              if (k >= pushes && ch.code_word < previous) fell++;
+              previous = ch.code_word;
+            end
+          end
+          $display("rate saturation: len %0d, start %h, DLL %s: word at 2^31 - 1 on %0d of %0d \
+pushes, C at 2^63 - 1 on %0d, word fell on %0d of 24 updates after the turn", lengths[n],
+                   starts[s], integral ? "integral over 100 periods" : "proportional",
+                   held, 4 * pushes, saturated, fell);
+          if (held == 0 || fell != 24) ok = 0;
+          if (!integral && held != 4 * pushes) ok = 0;
+          if (integral && saturated == 0) ok = 0;
+          if (!integral && starts[s] == 32'h7fff_ff00 && saturated != 0) ok = 0;
+        end
+      end
+    end
+    drain(20000);
+    verdict($sformatf(
+            "code rate word held at 2^31 - 1 under DLL pushes and falling after the turn (%s)",
+            tally(start_checked, start_errors)), ok && board.errors == start_errors && board.empty());
+  endtask
+
+  // Carrier aiding at the top. A 1,023-chip code at two samples a chip rides a carrier swept up
+  // by the FLL, with the carrier_ratio of 20.46 Mcps on 1,176.45 MHz and no DLL error, so
+  // dW times carrier_ratio takes C past 2^63. The sweep then turns while a DLL error still
+  // pushes up, so C must come down from 2^63 - 1 by the aiding, with the word held by
+  // T(e_d, k1). Once the DLL error turns as well, the word must fall on every update.
+  task automatic test_rate_saturation_aiding_top();
+    SteppedChannel ch = new(42, 140, 1023, 1, 32'h0473_c1ab, 32'h0100_0000, 32'h7fff_ff00, 40920);
+    int start_errors = board.errors;
+    int start_checked = board.checked;
+    int saturated_at = -1;
+    int held = 0;
+    int left_at = -1;
+    int fell = 0;
+    int previous = ch.code_word;
+    board.shown = 0;
+    for (int k = 0; k < 72; k++) begin
+      real    rotation = (k < 24) ? 0.3 : -0.3;
+      real    error = (k < 24) ? 0.0 : (k < 48) ? 0.02 : -0.05;
+      longint state;
+      step(ch, 40920, rotation, error, 80, 255, 255);
+      state = loops_model_code_state(ch.channel);
+      if (k < 24 && saturated_at < 0 && state == StateTop) saturated_at = k;
+      if (k < 24 && ch.code_word == WordTop) held++;
+      if (k >= 24 && left_at < 0 && state < StateTop) left_at = k;
+      if (k >= 48 && ch.code_word < previous) fell++;
+      previous = ch.code_word;
+    end
+    drain(20000);
+    $display("rate saturation, aiding at the top: C at 2^63 - 1 from update %0d, word at 2^31 - 1 \
+on %0d of 24 updates of the sweep up, C below 2^63 - 1 from update %0d, word fell on %0d of the \
+last 24 updates to %h", saturated_at + 1, held, left_at + 1, fell, ch.code_word);
+    verdict($sformatf("carrier aiding takes C to 2^63 - 1 and back down (%s)",
+                      tally(start_checked, start_errors)),
+            board.errors == start_errors && board.empty() && saturated_at >= 0 && held > 0 &&
+            left_at == 24 && fell == 24);
+  endtask
+
+  // Carrier aiding at the bottom. Only the aiding can take C to -2^63, because the DLL moves it
+  // by at most about 1,200 words an update. So a 1,023-chip code at 40 samples a chip gets a
+  // carrier_ratio of 0xFFFF_FFFF, and the FLL sweeps the carrier down by half the sample rate,
+  // building the rate on 1 ms intervals and running on 100 ms, with a DLL error that pulls down
+  // as well. The word clamps to 1 and C must stop at -2^63. The sweep then turns on 1 ms
+  // intervals while the DLL error still pulls down, so the first rising update adds the aiding
+  // to a DLL sum already held at -2^63. The error then turns, the sweep climbs on 100 ms, and
+  // the word must stay 1 until C has climbed back from exactly -2^63.
+  task automatic test_rate_saturation_aiding_bottom();
+    localparam int Short = 40920;
+    localparam int Long = 4092000;
+    SteppedChannel ch = new(30, 90, 1023, 20, 32'hffff_ffff, 32'h0100_0000, 32'h0666_6666, Short);
+    int start_errors = board.errors;
+    int start_checked = board.checked;
+    int phase = 0;
+    int in_phase = 0;
+    int bottom_at = -1;
+    int at_bottom = 0;
+    int held = 0;
+    int rising = 0;
+    int left_at = -1;
+    int risen = 0;
+    board.shown = 0;
+    while (risen < 3 && ch.updates < 3000) begin
+      int     next = Long;
+      real    rotation = 0.45;
+      real    error = 0.2;
+      int     previous_carrier = ch.carrier_word;
+      int     previous_code = ch.code_word;
+      longint state;
+      case (phase)
+        0: begin
+          rotation = -0.45;
+          error = -0.2;
+          next = (in_phase == 299) ? Long : Short;
+        end
+        1: begin
+          rotation = -0.45;
+          error = -0.2;
+          next = (at_bottom == 3) ? Short : Long;
+        end
+        2: begin
+          if (rising < 20) error = -0.2;
+          next = (in_phase == 599) ? Long : Short;
+        end
+        default: ;
+      endcase
+      step(ch, next, rotation, error, 0, 255, 255);
+      in_phase++;
+      state = loops_model_code_state(ch.channel);
+
+      if (state == StateBottom && bottom_at < 0) bottom_at = ch.updates;
+      if (bottom_at >= 0 && left_at < 0) begin
+        if (ch.code_word == 1) held++;
+        else left_at = ch.updates;
+      end
+      if (phase == 1 && state == StateBottom) at_bottom++;
+      if (phase == 2 && int'(ch.carrier_word - previous_carrier) > 0) rising++;
+      if (left_at >= 0 && ch.code_word > previous_code) risen++;
+
+      // next phase
+      if ((phase == 0 && in_phase == 300) || (phase == 1 && at_bottom == 4) ||
+          (phase == 2 && in_phase == 600)) begin
+        phase++;
+        in_phase = 0;
+      end
+    end
+    drain(20000);
+    $display("rate saturation, aiding at the bottom: C at -2^63 from update %0d, word 1 on %0d \
+updates from then, carrier rising on %0d updates of the turn, word left 1 at update %0d and rose \
+on %0d, %0d updates in all", bottom_at, held, rising, left_at, risen, ch.updates);
+    verdict($sformatf("carrier aiding takes C to -2^63 and back up (%s)",
+                      tally(start_checked, start_errors)),
+            board.errors == start_errors && board.empty() && bottom_at > 0 &&
+            left_at > bottom_at && held == left_at - bottom_at && rising > 20 && risen == 3);
+  endtask
+
+  // The saturation cases with ordinary channels between their dumps, and the ordinary dumps run
+  // again alone, which must give the same updates and records
+  task automatic test_rate_saturation();
+    nco_update_t mixed_updates[$];
+    record_t     mixed_records[$];
+    int          start_errors;
+    int          interleaved;
+    bit          same;
+    ordinary_dumps.delete();
+    for (int n = 0; n < 160; n++) begin
+      int    channel = OrdinaryFirst + n % OrdinaryCount;
+      dump_t d = random_dump(channel, 60 + channel);
+      if (n < OrdinaryCount) d.flags[FLAG_FIRST_OF_TASK] = 1'b1;
+      ordinary_dumps.push_back(d);
+    end
+    captured_updates.delete();
+    captured_records.delete();
+    ordinary_sent = 0;
+    stepped_sent = 0;
+    mixing = 1'b1;
+
+    test_rate_saturation_dll();
+    test_rate_saturation_aiding_top();
+    test_rate_saturation_aiding_bottom();
+
+    // ordinary channels alone
+    mixing = 1'b0;
+    interleaved = ordinary_sent;
+    start_errors = board.errors;
+    while (ordinary_sent < ordinary_dumps.size()) begin
+      send(ordinary_dumps[ordinary_sent]);
+      ordinary_sent++;
+    end
+    drain(20000);
+    mixed_updates = captured_updates;
+    mixed_records = captured_records;
+    captured_updates.delete();
+    captured_records.delete();
+    foreach (ordinary_dumps[n]) send(ordinary_dumps[n]);
+    drain(20000);
+    same = mixed_updates.size() == ordinary_dumps.size() &&
+        captured_updates.size() == mixed_updates.size() &&
+        captured_records.size() == mixed_records.size();
+    foreach (mixed_updates[n]) if (same && captured_updates[n] !== mixed_updates[n]) same = 0;
+    foreach (mixed_records[n]) if (same && captured_records[n] !== mixed_records[n]) same = 0;
+    $display("rate saturation: %0d dumps of %0d ordinary channels, %0d of them between %0d \
+stepped dumps, give %0d updates and %0d records alone and %0d and %0d mixed",
+             ordinary_dumps.size(), OrdinaryCount, interleaved, stepped_sent,
+             captured_updates.size(), captured_records.size(), mixed_updates.size(),
+             mixed_records.size());
+    verdict("ordinary channels bit-identical beside the saturation cases",
+            same && interleaved > 0 && board.errors == start_errors && board.empty());
+  endtask
+
   initial begin
     string table_path;
     if (!$value$plusargs("table=%s", table_path)) table_path = "dv/unit/loops/loop_gain_table.csv";
@@ -1164,6 +1540,7 @@ within %.0f s, envelope without the RECFG %.3f deg, cut transient %.3f deg; word
       test_reset_mid_traffic();
       test_small_error();
       test_rate_limit();
+      test_rate_saturation();
       test_bandwidth(carrier_run(80, 0, 40920, 3000));
       test_bandwidth(carrier_run(80, 0, 818400, 600));
       test_bandwidth(carrier_run(200, 0, 818400, 600));
