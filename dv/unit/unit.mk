@@ -65,8 +65,11 @@ LOOPS_MAIN_SEEDS ?= 1 4
 
 test-loops: $(addprefix test-loops-,$(LOOPS_RUNS))
 
+# The code rate saturation cases are directed and take about 2,800 dumps whatever the seed, so
+# only the first seed runs them
 define loops_main_run
-	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+$(1) +table=dv/unit/loops/loop_gain_table.csv
+	$(BUILD)/unit/loops/Vtb_loops $(RUN_FLAGS) +verilator+seed+$(1) +table=dv/unit/loops/loop_gain_table.csv \
+	  $(if $(filter $(1),$(firstword $(LOOPS_MAIN_SEEDS))),,+no_rate_saturation)
 
 endef
 

@@ -1540,7 +1540,7 @@ stepped dumps, give %0d updates and %0d records alone and %0d and %0d mixed",
       test_reset_mid_traffic();
       test_small_error();
       test_rate_limit();
-      test_rate_saturation();
+      if (!$test$plusargs("no_rate_saturation")) test_rate_saturation();
       test_bandwidth(carrier_run(80, 0, 40920, 3000));
       test_bandwidth(carrier_run(80, 0, 818400, 600));
       test_bandwidth(carrier_run(200, 0, 818400, 600));
