@@ -874,8 +874,13 @@ case starts channels of 64 and 511 chips at exactly len × 2\ :sup:`22`
 and pushes the rate up and down with a DLL error. It runs the same dumps
 on a 16,383-chip channel and checks that each limited word is the smaller
 of that channel's word and *W*\ :sub:`max`. A 512-chip channel above
-511 × 2\ :sup:`22` must follow the unlimited word. The measured figures
-are in the Measured loop behaviour table of the specification.
+511 × 2\ :sup:`22` must follow the unlimited word. On its first seed the
+run also takes 1,023- and 600-chip channels reseeded at 0x7FFF_FF00 and
+0x7FFF_FFFF past the top with DLL errors, drives *C* to 2\ :sup:`63` - 1
+and to -2\ :sup:`63` by carrier aiding, and turns each push back, while
+ordinary channels between them must match a run of their own. The
+measured figures are in the Measured loop behaviour table of the
+specification.
 
 Channel manager
 ---------------
