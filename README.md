@@ -126,55 +126,55 @@ run was not repeated (it takes about 44 CPU-minutes).
 Synthesis with the stock OpenROAD flow, slow corner, synthesized netlist
 with ideal clocks and no wires, at 409.2 MHz (2,444 ps). The top level at
 the layout size, `make synth-unit UNIT=ppy_top UNIT_CHANNELS=8 UNIT_LANES=64`,
-took 10 minutes of synthesis at 1.0 GB on a loaded machine:
+took 13 minutes of synthesis at 1.1 GB on a loaded machine:
 
 | instance | cells | area (um²) | macros | budget (cells) |
 | --- | --- | --- | --- | --- |
 | u_search | 125,596 | 73,120.1 | 33 | 600 a lane and 60,000 outside the lanes, so 98,400 |
-| u_loops | 39,020 | 6,894.3 | 21 | 40,000 |
-| u_correlator | 35,555 | 6,051.9 | 14 | 40,000 |
+| u_loops | 39,219 | 6,907.3 | 21 | 40,000 |
+| u_correlator | 36,024 | 6,107.3 | 14 | 40,000 |
 | u_chan_mgr | 27,557 | 4,657.2 | 7 | 30,000 |
 | u_host | 23,124 | 5,510.2 | 13 | 25,000 |
-| u_sec_sync | 22,956 | 7,011.4 | 12 | |
+| u_sec_sync | 21,975 | 6,914.7 | 12 | |
 | u_code_mem | 18,597 | 28,107.5 | 38 | |
 | u_ingress | 5,129 | 1,239.9 | 2 | |
-| ppy_top | 297,534 | 132,592.5 | 140 | |
+| ppy_top | 297,221 | 132,564.3 | 140 | |
 
-The worst setup slack is +491.8 ps with no failing endpoint, on a path
-from the correlator's slot schedule into the channel manager's settings
-store. The run was made on this release's RTL. The previous release gave
-294,867 cells and +494.8 ps in the same run. At 554.4 cells a lane the
-search spends 35,482 cells in its lanes and 90,114 outside them.
+The worst setup slack is +449.3 ps with no failing endpoint, on a path
+in the loop engine's adder into its normalize shift. The run was made on
+this release's RTL. The previous release gave 297,534 cells and +491.8 ps
+in the same run. At 554.4 cells a lane the search spends 35,482 cells in
+its lanes and 90,114 outside them.
 
-The full size (48 channels, 512 lanes), `make synth`, took 21 minutes of
+The full size (48 channels, 512 lanes), `make synth`, took 23 minutes of
 synthesis at 2.0 GB on a loaded machine:
 
 | instance | cells | area (um²) | macros |
 | --- | --- | --- | --- |
-| u_search | 367,334 | 113,290.7 | 39 |
-| u_chan_mgr | 92,784 | 14,053.7 | 7 |
+| u_search | 368,406 | 113,245.1 | 39 |
+| u_chan_mgr | 93,161 | 14,060.0 | 7 |
 | u_sec_sync | 60,301 | 21,309.8 | 4 |
-| u_loops | 39,003 | 8,602.5 | 15 |
-| u_correlator | 35,462 | 7,196.4 | 10 |
+| u_loops | 39,229 | 8,646.1 | 15 |
+| u_correlator | 35,903 | 7,239.2 | 10 |
 | u_host | 22,815 | 5,494.7 | 13 |
 | u_code_mem | 18,561 | 28,105.0 | 38 |
 | u_ingress | 5,396 | 1,269.2 | 2 |
-| ppy_top | 641,656 | 199,322.0 | 128 |
+| ppy_top | 643,772 | 199,369.0 | 128 |
 
-The worst setup slack is +500.8 ps with no failing endpoint, on a path in
-the loop engine's adder into its normalize shift, and the crossing bounds
-hold with the slacks of the ingress table below. The previous release gave
-642,282 cells and +514.7 ps. Both top-level runs and the 64-lane search
-run were made on this release's RTL, except for one compare in the
-correlator's epoch scout that changed after them. That change moves the
-correlator on its own from 35,634 to 35,607 cells (the row below).
+The worst setup slack is +514.7 ps with no failing endpoint, on a path
+from the code memory's primary streamer into its host write ready, and
+the crossing bounds hold with the slacks of the ingress table below. The
+previous release gave 641,656 cells and +500.8 ps. Both top-level runs
+were made on this release's RTL. The search, channel manager and sync
+unit did not change, so their differences between the runs come from the
+flow alone.
 
 Units on their own:
 
 | unit | size | worst setup slack | cells | make target |
 | --- | --- | --- | --- | --- |
 | ppy_correlator | 8 channels | +922.0 ps | 35,607 | `make synth-unit UNIT=ppy_correlator UNIT_CHANNELS=8 UNIT_LANES=64` |
-| ppy_loops | 8 channels | +662.3 ps | 39,050 | `make synth-unit UNIT=ppy_loops UNIT_CHANNELS=8 UNIT_LANES=64` |
+| ppy_loops | 8 channels | +619.0 ps | 39,053 | `make synth-unit UNIT=ppy_loops UNIT_CHANNELS=8 UNIT_LANES=64` |
 | ppy_loops | 48 channels | +643.9 ps | 39,024 | `make synth-unit UNIT=ppy_loops` |
 | ppy_host | 8 channels | +923.2 ps | 22,933 | `make synth-unit UNIT=ppy_host UNIT_CHANNELS=8 UNIT_LANES=64` |
 | ppy_chan_mgr | 8 channels | +432.3 ps | 27,661 | `make synth-unit UNIT=ppy_chan_mgr UNIT_CHANNELS=8 UNIT_LANES=64` |
@@ -182,20 +182,21 @@ Units on their own:
 | ppy_search | 64 lanes | +492.5 ps | 151,944 | `make synth-unit UNIT=ppy_search UNIT_LANES=64` |
 | ppy_search | 128 lanes | +393.9 ps | 187,425 | `make synth-unit UNIT=ppy_search UNIT_LANES=128` |
 
-The correlator row includes the clock gates of the wipe, carrier table
-index and tap sums between slot groups. Before the scout change a run
-without the gates gave 35,289 cells and +913.9 ps against 35,634 cells and
+The correlator and 8-channel loops rows are of this release's RTL. The
+correlator row includes the clock gates of the wipe, carrier table index
+and tap sums between slot groups. A run of the previous release without
+the gates gave 35,289 cells and +913.9 ps against 35,634 cells and
 +921.2 ps with them, so the gates cost 345 cells (1%) with the flop count
 unchanged; we have not found where the combinational cells come from. The
-two search rows are of the lane array with the power
-banks in macros, but before the rest of the search was cut down, so they
-serve for the cost of a lane only. On this release's RTL the 64-lane run
-gives 126,019 cells and +769.1 ps, against 125,183 cells and +482.8 ps for
-the previous release's search, whose worst path was the coherent interval
-product of the command checker. The ACQ rate check now forms that product
-on its own registered multiplier. The 48-channel loops run
+two search rows are of the lane array with the power banks in macros, but before the rest of the search was cut down, so they
+serve for the cost of a lane only. On the current search RTL the 64-lane
+run gives 126,019 cells and +769.1 ps, against 125,183 cells and +482.8 ps
+for the search before the ACQ rate check, whose worst path was the
+coherent interval product of the command checker. The rate check forms
+that product on its own registered multiplier. The 48-channel loops run
 and the two channel manager runs predate the TMBOC changes, which add one
-constant to the loops and one flop a channel to the manager.
+constant to the loops and one flop a channel to the manager, and the
+48-channel loops run also predates the saturating code rate additions.
 
 Two units have been taken through layout, from the same config and SDC,
 each routed with no router DRC violation:
@@ -391,12 +392,6 @@ the previous release's RTL and run outside CI.
 - A handoff correction of more than one code period cannot occur, because
   TRK rejects a code rate above len × 2²² with `BAD_RATE`, which limits the
   correction to about 3% of a period.
-- The code rate state of the loops wraps modulo 2⁶⁴ like the rest of the
-  filter state. A channel whose code rate word sits within the DLL's reach
-  of 2³¹ - 1 (about two input samples a chip, which TRK admits) can be
-  pushed past it, and the word written then falls to 1. The loops' own
-  limit of len × 2²² keeps every code shorter than 512 chips clear of this,
-  and no test drives a longer code there.
 - The search cycle target is met at the measured setting (`make
   search-targets`: 1,023 chips, spc 2, 21 bins, +2.33%), but the part of
   a search that the pass formula does not count (the refinement pass of
