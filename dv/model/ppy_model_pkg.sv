@@ -527,6 +527,13 @@ package ppy_model_pkg;
     int unsigned rate_updates[int];
     int unsigned rate_limited[int];
 
+    // saturation of the code rate filter per channel: the DLL integrator sum, the carrier-aiding
+    // sum, the sum inside the word's clamp, and updates that took C back down from the top
+    int unsigned code_filter_clipped[int];
+    int unsigned code_aiding_clipped[int];
+    int unsigned code_word_clipped[int];
+    int unsigned code_state_released[int];
+
     function new(ppy_model_store shared);
       longint angles[16] = '{
           131072,
@@ -741,6 +748,14 @@ package ppy_model_pkg;
       return total;
     endfunction
 
+    // Exact sum of two s64 values, clamped to s64
+    static function longint saturating_add(longint a, longint b, output bit clipped);
+      longint sum = a + b;
+      clipped = a[63] == b[63] && sum[63] != a[63];
+      if (clipped) return a[63] ? 64'sh8000_0000_0000_0000 : 64'sh7FFF_FFFF_FFFF_FFFF;
+      return sum;
+    endfunction
+
     // Gain times discriminator in state units
     static function longint apply(longint d, longint unsigned m, int e);
       longint product = d * longint'(m);
@@ -800,7 +815,8 @@ package ppy_model_pkg;
       longint spacing;
       longint unsigned fll_m[2], dll_m[2];
       int fll_e[2], dll_e[2];
-      longint r_next, f_next, c_next, dw, code_sum;
+      longint r_next, f_next, c_filter, c_next, dw, code_sum;
+      bit filter_clipped, aiding_clipped, sum_clipped;
       longint r_scaled, r_mean;
       logic signed [64:0] r_sum;
       bit reseed = flags[FLAG_FIRST_OF_TASK] || !ls.valid || ls.task_id != task_id;
@@ -924,8 +940,9 @@ package ppy_model_pkg;
       if (missing > 0) f_next -= scale_state(r_next, qm, qe);
       wc = 32'((f_next + apply(e_p, gain_pm[0], gain_pe[0])) >>> 32);
       dw = longint'(signed'(32'(wc - ls.w_prev)));
-      c_next = ls.c + apply(e_d, dll_m[1], dll_e[1]) + dw * longint'({32'd0, carrier_ratio});
-      code_sum = c_next + apply(e_d, dll_m[0], dll_e[0]);
+      c_filter = saturating_add(ls.c, apply(e_d, dll_m[1], dll_e[1]), filter_clipped);
+      c_next = saturating_add(c_filter, dw * longint'({32'd0, carrier_ratio}), aiding_clipped);
+      code_sum = saturating_add(c_next, apply(e_d, dll_m[0], dll_e[0]), sum_clipped);
 
       // The word is limited to the largest rate that TRK admits, C' is left as it is
       if (rate_limit > 64'sh7FFF_FFFF) rate_limit = 64'sh7FFF_FFFF;
@@ -933,8 +950,16 @@ package ppy_model_pkg;
       if (!rate_updates.exists(channel)) begin
         rate_updates[channel] = 0;
         rate_limited[channel] = 0;
+        code_filter_clipped[channel] = 0;
+        code_aiding_clipped[channel] = 0;
+        code_word_clipped[channel] = 0;
+        code_state_released[channel] = 0;
       end
       rate_updates[channel]++;
+      if (filter_clipped) code_filter_clipped[channel]++;
+      if (aiding_clipped) code_aiding_clipped[channel]++;
+      if (sum_clipped) code_word_clipped[channel]++;
+      if (ls.c == 64'sh7FFF_FFFF_FFFF_FFFF && c_next < ls.c) code_state_released[channel]++;
       if (wr < 1) wr = 1;
       if (wr > rate_limit) begin
         wr = rate_limit;
@@ -1138,6 +1163,7 @@ package ppy_model_pkg;
     int unsigned epoch_sec_index[BLOCK];
 
     // counts for the report
+    int unsigned dumps_expected;
     int unsigned dumps_checked;
     int unsigned dumps_unchecked;
     int unsigned swaps_checked;
@@ -2726,6 +2752,7 @@ the latched sample)",
       end
 
       // commit
+      dumps_expected += expected_dumps.size();
       for (int n = 0; n < taken; n++) void'(dump_queue.pop_front());
       if (swap_consumed) void'(swap_queue.pop_front());
       if (swap_lost) begin

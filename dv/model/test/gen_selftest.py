@@ -191,12 +191,17 @@ def s64(v):
     return s_wrap(v, 64)
 
 
+def sat(v):
+    return max(-(1 << 63), min((1 << 63) - 1, v))
+
+
 class Loops:
     def __init__(self, gains):
         self.g = gains
         self.valid = False
         self.e_prev = 0
         self.limited = 0
+        self.clipped = {"filter": 0, "aiding": 0, "word": 0, "released": 0}
 
     def update(self, dump, bws, n, n_next, d1, task, ratio, modulation, length):
         flags = get(dump, 112, 16)
@@ -249,10 +254,17 @@ class Loops:
             f = s64(f - scale_state(r, q))
         wc = (s64(f + gain_apply(e_p, g1)) >> 32) & M32
         dw = s_wrap(wc - self.w_prev, 32)
-        c = s64(self.c + gain_apply(e_d, k2) + dw * ratio)
+        filtered = self.c + s64(gain_apply(e_d, k2))
+        aided = sat(filtered) + dw * ratio
+        c = sat(aided)
+        total = c + s64(gain_apply(e_d, k1))
+        self.clipped["filter"] += sat(filtered) != filtered
+        self.clipped["aiding"] += c != aided
+        self.clipped["word"] += sat(total) != total
+        self.clipped["released"] += self.c == (1 << 63) - 1 and c < self.c
         # only the word is limited, c keeps its value
         limit = min((1 << 31) - 1, length << 22)
-        wr = max(1, s64(c + gain_apply(e_d, k1)) >> 32)
+        wr = max(1, sat(total) >> 32)
         if wr > limit:
             wr = limit
             self.limited += 1
@@ -326,6 +338,7 @@ class Scenario:
         self.gap_block = gap_block
         self.gap_offset = int(rng.integers(0, BLOCK))
         self.block_aligned = block_aligned
+        self.reach = []
         if block_aligned:
             # exact rate and no Doppler put every epoch on a block's first sample, and with 256
             # chips at 4 samples a chip the rate is exactly len x 2^22, the highest TRK accepts
@@ -498,6 +511,9 @@ def reference(sc, gains):
             words = new_words
     if sc.block_aligned and loops.limited == 0:
         raise SystemExit("%s: no code rate word reached len x 2^22" % sc.name)
+    for kind in sc.reach:
+        if loops.clipped[kind] == 0:
+            raise SystemExit("%s: the code rate filter never reached %s saturation" % (sc.name, kind))
     return out
 
 
@@ -625,6 +641,10 @@ def emit(sc, gains, mutation=None):
         else:
             rec = put(rec, 320, 38, get(rec, 320, 38) + 1)
         script.lines[n] = ("REC", rec)
+    elif mutation == "rate_wrap":
+        top = next(n for n in recs if get(script.lines[n][1], 0, 8) == REC_UPDATE and
+                   get(script.lines[n][1], 160, 32) == (1 << 31) - 1)
+        script.lines[top] = ("REC", put(script.lines[top][1], 160, 32, 1))
 
     # A DUMP and its UPDATE lost to a write error keep their sequence numbers, dropped behind a
     # full FIFO they take none; either way an OVERFLOW record follows a few records later
@@ -838,6 +858,21 @@ def main():
         lines.append("T lost_%s clean" % loss)
     lines += emit(scenarios[0], gains, "overflow_short")
     lines.append("T fault_overflow_short fault")
+
+    # code rate words at the top of the range, 255 below 2^31 - 1
+    rng = np.random.default_rng(2031)
+    top = Scenario("bpsk_rate_top", rng, 0, 1023, 2, 1, 1, 2, 40, bws=(0, 0, 255))
+    aided = Scenario("bpsk_rate_top_aided", rng, 0, 1023, 2, 1, 0, 1, 40, bws=(255, 40, 252))
+    top.reach = ["word"]
+    aided.reach = ["aiding", "word", "released"]
+    aided.ratio = 0xC000_0000
+    for sc in (top, aided):
+        sc.chip_rate = 0x7FFF_FF00
+        sc.doppler = 0
+        lines += emit(sc, gains)
+        lines.append("T %s clean" % sc.name)
+    lines += emit(top, gains, "rate_wrap")
+    lines.append("T fault_rate_wrap fault")
     with open(args.out, "w") as f:
         f.write("\n".join(lines) + "\n")
 
