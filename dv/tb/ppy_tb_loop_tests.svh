@@ -876,3 +876,208 @@ class ppy_tb_test_trk_rate_limit extends ppy_tb_test;
     if (limited == 0) $error("rate limit: the model never limited a code rate word");
   endfunction
 endclass
+
+// Code rate words at the top of the range, 255 LSBs below 2^31 - 1. Every channel tracks noise
+// with a 1,023- or 600-chip code at 2 samples a chip and a wide DLL, so about half the updates
+// ask for more than Wmax, and every fourth channel adds a wide PLL whose carrier steps reach the
+// code rate through a 0.75 chip-per-cycle carrier ratio. Every fourth channel has d1 = 0, where
+// the early and late sums equal the prompt, so its DLL error is 0 and its word must not move. The model checks every DUMP, UPDATE and
+// ACK bit for bit. The test checks on the records that the word stays between Floor and Wmax,
+// that it comes back down from Wmax, and that every channel keeps dumping to the end.
+//
+// On this noise the loops move the word by at most a few thousand LSBs an update, so a word
+// below Floor can only come from a sum that wrapped.
+class ppy_tb_test_trk_rate_top extends ppy_tb_test;
+  localparam int DescTop = 0;
+  localparam int DescAided = 1;
+  localparam int Slot = 40;
+  localparam int Length = 1023;
+  localparam int ShortLength = 600;
+  localparam int Spc = 2;
+  localparam bit [31:0] ChipRate = 32'h7FFF_FF00;
+  localparam bit [31:0] AidedRatio = 32'hC000_0000;
+  localparam longint unsigned Wmax = 64'h7FFF_FFFF;
+  localparam longint unsigned Floor = 64'h7F00_0000;
+  localparam int PllBw = 255;
+  localparam int FllBw = 40;
+  localparam int RunBlocks = 40;
+
+  // The STOPs are pushed at the end of the run, and each may end its channel from the block
+  // before the one being received, so the count of dumps stops three blocks short of the end.
+  localparam longint unsigned StopMargin = 3 * 1024;
+
+  longint unsigned start_block[int];
+  int code_length[int];
+  int early_spacing[int];
+  longint unsigned run_end;
+
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  virtual function longint unsigned cycle_budget();
+    return 3_000_000 + 10_240 * longint'(RunBlocks + 2 * env.num_channels + 20);
+  endfunction
+
+  function bit aided(int channel);
+    return channel % 4 == 3;
+  endfunction
+
+  task automatic set_descriptor(int index, bit [31:0] ratio);
+    env.descriptor_spc[index] = Spc;
+    env.write_reg(16'(desc_addr(index, 0)), 32'(Spc));
+    env.write_reg(16'(desc_addr(index, 1)), ChipRate);
+    env.write_reg(16'(desc_addr(index, 2)), rng.next32());
+    env.write_reg(16'(desc_addr(index, 3)), ratio);
+    env.write_reg(16'(desc_addr(index, 4)), 0);
+  endtask
+
+  // Explicit code phase at the block boundary one block back, no Doppler
+  task automatic start(int channel);
+    bit [31:0] args[6];
+    bit [511:0] ack;
+    longint unsigned blocks = env.fe.core_time / 1024;
+    longint unsigned reference_time = 1024 * (blocks > 0 ? blocks - 1 : 0);
+    int length = channel % 3 == 1 ? ShortLength : Length;
+    int d1 = channel % 4 == 2 ? 0 : 1;
+    int dll_bw = rng.range(252, 255);
+    int pll_bw = aided(channel) ? PllBw : 0;
+    int fll_bw = aided(channel) && channel % 8 == 7 ? FllBw : 0;
+    int descriptor = aided(channel) ? DescAided : DescTop;
+    args = '{default: 0};
+    args[0] = {8'd0, 8'(Slot), 4'd0, 1'b0, 3'(descriptor), 2'd0, 6'(channel)};
+    args[1] = {3'd0, 5'(d1 + 1), 3'd0, 5'(d1), 2'd0, 14'(length)};
+    args[2] = {14'(rng.below(length)), 18'(rng.below(1 << 18))};
+    args[3] = 0;
+    args[4] = reference_time[31:0];
+    args[5] = common_word5(1, pll_bw, fll_bw, dll_bw);
+    env.command(OP_TRK, args, ACK_OK, ack, $sformatf(
+                "TRK channel %0d, %0d chips, d1 %0d, PLL %0d, FLL %0d, DLL %0d", channel, length,
+                d1, pll_bw, fll_bw, dll_bw));
+    code_length[channel] = length;
+    early_spacing[channel] = d1;
+    start_block[channel] = ack != '0 ? env.ack_start_block(ack) : 0;
+  endtask
+
+  task automatic body();
+    bit code[];
+    longint unsigned last_start = 0;
+    env.set_ctrl(0, 1);
+    set_descriptor(DescTop, 0);
+    set_descriptor(DescAided, AidedRatio);
+    random_code(code, Length);
+    env.load_code(Slot, code);
+
+    for (int c = 0; c < env.num_channels; c++) begin
+      start(c);
+      if (start_block[c] > last_start) last_start = start_block[c];
+    end
+    while (env.fe.core_time < 1024 * (last_start + RunBlocks)) @(posedge env.core_vif.clk);
+    run_end = env.fe.core_time;
+  endtask
+
+  // Longest code period that a word of at least Floor gives
+  function real longest_period(int channel);
+    return real'(code_length[channel]) * TwoTo32 / real'(Floor);
+  endfunction
+
+  virtual function void after_finish();
+    int at_top = 0;
+    int below_top = 0;
+    int held = 0;
+    int released = 0;
+    int updates = 0;
+    int filter_clipped = 0;
+    int aiding_clipped = 0;
+    int word_clipped = 0;
+    int state_released = 0;
+
+    for (int c = 0; c < env.num_channels; c++) begin
+      ppy_model_channel channel = env.model.channels[c];
+      ppy_model_loops loops = env.model.loops;
+      longint last_block = -1;
+      longint unsigned previous = 0;
+      longint unsigned lowest = Wmax;
+      int channel_top = 0;
+      int dumps = env.dumps.exists(c) ? env.dumps[c].size() : 0;
+      int minimum;
+      string kind;
+      if (!start_block.exists(c)) continue;
+      minimum = int'($floor(real'(run_end - StopMargin - 1024 * start_block[c]) /
+                            longest_period(c))) - 1;
+
+      // model accounting
+      if (channel.dumps_unchecked != 0 || channel.updates_unchecked != 0 || channel.tasks_lost != 0)
+        $error("channel %0d: the model left %0d DUMPs, %0d UPDATEs and %0d tasks unchecked", c,
+               channel.dumps_unchecked, channel.updates_unchecked, channel.tasks_lost);
+      if (dumps < int'(channel.dumps_expected))
+        $error("channel %0d: %0d dumps read, the model expected %0d", c, dumps,
+               channel.dumps_expected);
+      if (int'(channel.dumps_expected) < minimum || dumps < minimum)
+        $error("channel %0d: %0d dumps read and %0d expected by the model, at least %0d in %0d \
+samples", c, dumps, channel.dumps_expected, minimum,
+               run_end - StopMargin - 1024 * start_block[c]);
+      if (int'(channel.updates_checked) < minimum)
+        $error("channel %0d: %0d UPDATEs checked against the model, at least %0d expected", c,
+               channel.updates_checked, minimum);
+      if (loops.rate_updates.exists(c)) begin
+        updates += loops.rate_updates[c];
+        filter_clipped += loops.code_filter_clipped[c];
+        aiding_clipped += loops.code_aiding_clipped[c];
+        word_clipped += loops.code_word_clipped[c];
+        state_released += loops.code_state_released[c];
+      end
+
+      // one dump a block at most, and the last one close to the end of the run
+      if (env.dumps.exists(c))
+        foreach (env.dumps[c][n]) begin
+          longint unsigned t = record_time(env.dumps[c][n]);
+          if (longint'(t / 1024) == last_block)
+            $error("%s: a second dump of channel %0d in block %0d", record_name(env.dumps[c][n]),
+                   c, t / 1024);
+          last_block = longint'(t / 1024);
+        end
+      if (real'(last_dump_time(c)) + 2.0 * longest_period(c) + 1024.0 < real'(run_end))
+        $error("channel %0d: last dump at %0d, the run went on to %0d", c, last_dump_time(c),
+               run_end);
+
+      // words in the channel's UPDATE records, in order
+      foreach (env.records[n]) begin
+        bit [511:0] record = env.records[n];
+        longint unsigned rate;
+        if (record_type(record) != REC_UPDATE || record_channel(record) != c) continue;
+        rate = longint'(record_beat(record, 2) >> 32);
+        if (rate < Floor || rate > Wmax)
+          $error("%s: code rate word 0x%08x outside 0x%08x to 0x%08x", record_name(record), rate,
+                 Floor, Wmax);
+        if (early_spacing[c] == 0 && rate != longint'(ChipRate))
+          $error("%s: code rate word 0x%08x with no DLL error, 0x%08x expected",
+                 record_name(record), rate, ChipRate);
+        if (rate == Wmax) begin
+          channel_top++;
+          if (previous == Wmax) held++;
+        end else if (previous == Wmax) released++;
+        if (rate < lowest) lowest = rate;
+        previous = rate;
+      end
+      at_top += channel_top;
+      kind = aided(c) ? ", aided" : ", d1 1";
+      if (early_spacing[c] == 0) kind = ", d1 0";
+      below_top += int'(channel.updates_checked) - channel_top;
+      $display("rate top: channel %0d, %0d chips%s, %0d dumps (model %0d, at least %0d), %0d \
+UPDATEs checked, %0d at Wmax, lowest word 0x%08x", c, code_length[c], kind,
+               dumps, channel.dumps_expected, minimum, channel.updates_checked, channel_top,
+               lowest);
+    end
+
+    $display("rate top: %0d UPDATEs at Wmax, %0d below, %0d held at Wmax, %0d back down from it",
+             at_top, below_top, held, released);
+    $display("rate top: the model computed %0d updates, saturated the DLL integrator sum %0d \
+times, the carrier-aiding sum %0d times and the word sum %0d times, and took C down from the \
+top %0d times", updates, filter_clipped, aiding_clipped, word_clipped, state_released);
+    if (at_top == 0 || released == 0)
+      $error("rate top: the run did not reach Wmax and come back down");
+    if (word_clipped == 0 || aiding_clipped == 0 || state_released == 0)
+      $error("rate top: the model never saturated both sums of the code rate filter");
+  endfunction
+endclass

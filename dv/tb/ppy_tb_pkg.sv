@@ -202,6 +202,10 @@ package ppy_tb_pkg;
         ppy_tb_test_trk_rate_limit trk_rate_limit = new(env);
         return trk_rate_limit;
       end
+      "trk_rate_top": begin
+        ppy_tb_test_trk_rate_top trk_rate_top = new(env);
+        return trk_rate_top;
+      end
       default: begin
         ppy_tb_test search_test = make_search_test(name, env);
         ppy_tb_test epoch_test = make_epoch_test(name, env);
