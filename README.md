@@ -381,7 +381,7 @@ the previous release's RTL and run outside CI.
 - The equivalence proof of mutant M31 uses eqy's sat strategy, which has
   reported a registered change as equivalent in the sync engine's proofs.
   It has no control fault yet.
-- `make tb-lint` (Verilator `-Wall` on the testbench) reports 64 warnings
+- `make tb-lint` (Verilator `-Wall` on the testbench) reports 72 warnings
   in the testbench. It is not part of CI, and the block's own lint is
   clean.
 - Mutant M23 (a reset value in the search replica) cannot be seen at the
