@@ -232,13 +232,14 @@ platform's RVT cell models and our own RAM macro models, with zero delays.
 `make netlist-reset` starts every state at X, releases both resets, and
 checks the 9 control outputs (every AXI valid and ready, and irq) at every
 clock for 500 clocks, and the 13 payload outputs whenever their valid is
-high. No X was found (about 3 minutes, 3.2 GB). `make netlist-test` runs a
+high. No X was found (about 2 minutes, 3.2 GB). `make netlist-test` runs a
 directed test on the same netlist: register writes and reads over
 AXI4-Lite, three command pushes and their acknowledgment records written
 through the AXI4 master, and 12,010 clocks past the first block. Its
 transcript matched the same testbench on the RTL in Verilator line for
-line, clock stamps included (about 30 minutes). Both ran on the netlist of
-the previous release's RTL and run outside CI.
+line, clock stamps included (85 lines, about 18 minutes). Both ran on the
+netlist of this release's RTL from the run in the first table above, and
+both run outside CI.
 
 ## Known issues
 
