@@ -834,16 +834,9 @@ module ppy_correlator_tb;
     return settings;
   endfunction
 
-  task automatic start_channel(int c, block_index_t block);
+  // Random code and loop settings of a channel that starts in block
+  task automatic plan_channel(int c, block_index_t block, int len, logic [31:0] code_rate);
     chan_settings_t settings = '0;
-    int len = rand_range(40, 400);
-    // A third of the channels run at exactly 2,048 samples a code period with
-    // the first epoch on the first sample of the next block, so epochs keep
-    // landing on block edges.
-    bit aligned = (rand32() % 3) == 0;
-    int period = aligned ? 2048 : rand_range(1100, 4000);
-    longint unsigned to_epoch = (longint'(len) << 31) - (longint'(len) << 20);
-    longint unsigned chips_to_epoch = (to_epoch + 64'hffff_ffff) >> 32;
     settings.code.code_len = 14'(len);
     settings.code.code_slot = 8'(rand_range(0, 255));
     settings.code.modulation = modulation_e'(rand_range(0, 2));
@@ -855,11 +848,23 @@ module ppy_correlator_tb;
     plans[c].valid = 1'b1;
     plans[c].block = block;
     plans[c].settings = random_settings(settings);
-    plans[c].code_rate = 32'((longint'(len) << 32) / period);
+    plans[c].code_rate = code_rate;
     plans[c].carrier_freq = 32'(int'(rand_range(0, 200_000_000)) - 100_000_000);
     manager[c].enabled = 1'b1;
     manager[c].init_pending = 1'b1;
     manager[c].init_block = block;
+  endtask
+
+  task automatic start_channel(int c, block_index_t block);
+    int len = rand_range(40, 400);
+    // A third of the channels run at exactly 2,048 samples a code period with
+    // the first epoch on the first sample of the next block, so epochs keep
+    // landing on block edges.
+    bit aligned = (rand32() % 3) == 0;
+    int period = aligned ? 2048 : rand_range(1100, 4000);
+    longint unsigned to_epoch = (longint'(len) << 31) - (longint'(len) << 20);
+    longint unsigned chips_to_epoch = (to_epoch + 64'hffff_ffff) >> 32;
+    plan_channel(c, block, len, 32'((longint'(len) << 32) / period));
     if (aligned) begin
       manager[c].init_chip = 14'(len - int'(chips_to_epoch));
       manager[c].init_code_frac = 32'((chips_to_epoch << 32) - to_epoch);
@@ -886,7 +891,6 @@ module ppy_correlator_tb;
   task automatic start_reach_channel(int c, block_index_t block);
     localparam longint unsigned REACH_RATE = 64'h7fff_ffff;
     localparam longint unsigned THRESHOLD = (64'd512 << 32) - 1023 * REACH_RATE;
-    chan_settings_t settings = '0;
     int len;
     int chips_left;
     longint unsigned frac;
@@ -924,22 +928,7 @@ module ppy_correlator_tb;
     drift = longint'(lead) * SAMPLES_PER_BLOCK * REACH_RATE % period;
     start = (target + period - drift) % period;
 
-    settings.code.code_len = 14'(len);
-    settings.code.code_slot = 8'(rand_range(0, 255));
-    settings.code.modulation = modulation_e'(rand_range(0, 2));
-    settings.code.sec_slot = 10'(rand_range(0, 767));
-    settings.code.sec_wipe = rand32() % 2;
-    settings.code.sec_len = 11'(rand_range(settings.code.sec_wipe ? 2 : 0, 25));
-    settings.code.sec_polarity = rand32() % 2;
-    settings.carrier_ratio = rand32();
-    plans[c].valid = 1'b1;
-    plans[c].block = block;
-    plans[c].settings = random_settings(settings);
-    plans[c].code_rate = 32'(REACH_RATE);
-    plans[c].carrier_freq = 32'(int'(rand_range(0, 200_000_000)) - 100_000_000);
-    manager[c].enabled = 1'b1;
-    manager[c].init_pending = 1'b1;
-    manager[c].init_block = block;
+    plan_channel(c, block, len, 32'(REACH_RATE));
     manager[c].init_chip = 14'(start >> 32);
     manager[c].init_code_frac = 32'(start);
     manager[c].init_mask_index = 6'(int'(manager[c].init_chip) % 33);
