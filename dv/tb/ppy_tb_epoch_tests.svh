@@ -1,10 +1,102 @@
 // Top-level tests of code epochs on block edges
 
+// Record checks shared by the epoch tests
+virtual class ppy_tb_epoch_test extends ppy_tb_test;
+  function new(ppy_tb_env test_env);
+    super.new(test_env);
+  endfunction
+
+  task automatic reach(int block, int offset);
+    while (env.fe.core_time < 64'(1024 * block + offset)) @(posedge env.fe_vif.clk);
+  endtask
+
+  function int swap_count(int channel);
+    return env.swaps.exists(channel) ? env.swaps[channel].size() : 0;
+  endfunction
+
+  task automatic wait_swap_count(int channel, int count, longint unsigned timeout);
+    longint unsigned limit = env.cycle + timeout;
+    while (env.cycle < limit && swap_count(channel) < count) @(posedge env.core_vif.clk);
+  endtask
+
+  function void expect_swaps(int channel, longint unsigned times[$], string what);
+    int n = swap_count(channel);
+    if (n != times.size()) begin
+      $error("%s, channel %0d: %0d SWAP records, %0d expected", what, channel, n, times.size());
+      return;
+    end
+    foreach (times[k])
+    if (record_time(env.swaps[channel][k]) != times[k])
+      $error("%s, channel %0d: swap %0d at %0d, the aimed epoch is %0d", what, channel, k,
+             record_time(env.swaps[channel][k]), times[k]);
+  endfunction
+
+  function bit [511:0] dump_at(int channel, longint unsigned t);
+    if (env.dumps.exists(channel))
+      foreach (env.dumps[channel][n])
+      if (record_time(env.dumps[channel][n]) == t) return env.dumps[channel][n];
+    return '0;
+  endfunction
+
+  function bit flag(bit [511:0] record, int position);
+    return ((record_flags(record) >> position) & 1) == 1;
+  endfunction
+
+  // Per channel and record type the generation never goes back, a SWAP raises it, a dump that
+  // opens one is flagged first of generation and no other is, the dump at a swap epoch closes
+  // the generation before it, and no record repeats
+  function void check_generations(string what);
+    int last[string];
+    bit seen[string];
+    int checks = 0;
+    if (env.overflow_total != 0)
+      $error("%s: %0d records dropped, the invariants need every record", what,
+             env.overflow_total);
+    foreach (env.records[n]) begin
+      bit [511:0] record = env.records[n];
+      int kind = record_type(record);
+      int channel = record_channel(record);
+      int generation = record_generation(record);
+      string stream = $sformatf("%0d/%0d", kind, channel);
+      string key = $sformatf("%s/%0d", stream, record_time(record));
+      if (!(kind inside {REC_DUMP, REC_UPDATE, REC_SWAP, REC_LATCH})) continue;
+      checks++;
+      if (seen.exists(key)) $error("%s: %s repeats an earlier record", what, record_name(record));
+      seen[key] = 1;
+      if (last.exists(stream)) begin
+        int step = (generation - last[stream]) & 16'hffff;
+        if (step >= 16'h8000)
+          $error("%s: %s after generation %0d", what, record_name(record), last[stream]);
+        if (kind == REC_SWAP && step == 0)
+          $error("%s: %s does not raise the generation", what, record_name(record));
+        if (kind inside {REC_DUMP, REC_UPDATE} && step != 0 && !flag(record, FLAG_FIRST_OF_GEN))
+          $error("%s: %s opens a generation without the first-of-generation flag", what,
+                 record_name(record));
+        if (kind inside {REC_DUMP, REC_UPDATE} && step == 0 && flag(record, FLAG_FIRST_OF_GEN))
+          $error("%s: %s is flagged first of a generation already open", what,
+                 record_name(record));
+      end
+      last[stream] = generation;
+      if (kind == REC_SWAP) begin
+        bit [511:0] closing = dump_at(channel, record_time(record));
+        if (closing != '0 && ((record_generation(closing) + 1) & 16'hffff) != generation)
+          $error("%s: %s follows a dump of generation %0d at its epoch", what,
+                 record_name(record), record_generation(closing));
+      end
+    end
+    $display("%s: %0d channel records checked for generations and repeats", what, checks);
+  endfunction
+
+  function bit same_record(bit [511:0] a, bit [511:0] b);
+    return a[31:0] == b[31:0] && a[511:64] == b[511:64];
+  endfunction
+endclass
+
 // A 64-chip code at 16 samples a chip and rate 0x1000_0000 has its epochs on the same sample of
 // every block, and periods of 1,025 to 1,055 samples put the next epoch inside the replica that
 // a slot generates ahead of the prompt. The loop bandwidths are 0 (one channel of +live_dll
 // aside), so the words keep their TRK values and the epochs stay where the start phase put them.
-class ppy_tb_test_block_start extends ppy_tb_test;
+class ppy_tb_test_block_start extends ppy_tb_epoch_test;
   ppy_tb_random_coverage coverage;
 
   function new(ppy_tb_env test_env);
@@ -250,19 +342,6 @@ class ppy_tb_test_block_start extends ppy_tb_test;
     end
   endtask
 
-  task automatic reach(int block, int offset);
-    while (env.fe.core_time < 64'(1024 * block + offset)) @(posedge env.fe_vif.clk);
-  endtask
-
-  function int swap_count(int channel);
-    return env.swaps.exists(channel) ? env.swaps[channel].size() : 0;
-  endfunction
-
-  task automatic wait_swap_count(int channel, int count, longint unsigned timeout);
-    longint unsigned limit = env.cycle + timeout;
-    while (env.cycle < limit && swap_count(channel) < count) @(posedge env.core_vif.clk);
-  endtask
-
   // Pushes that aim at the epoch on sample 0 of the block being received, after every slot of
   // the block before and early enough to be taken before that block's processing starts
   function int push_offset(int role);
@@ -457,29 +536,6 @@ class ppy_tb_test_block_start extends ppy_tb_test;
 
   // Checks
 
-  function void expect_swaps(int channel, longint unsigned times[$], string what);
-    int n = swap_count(channel);
-    if (n != times.size()) begin
-      $error("%s, channel %0d: %0d SWAP records, %0d expected", what, channel, n, times.size());
-      return;
-    end
-    foreach (times[k])
-    if (record_time(env.swaps[channel][k]) != times[k])
-      $error("%s, channel %0d: swap %0d at %0d, the aimed epoch is %0d", what, channel, k,
-             record_time(env.swaps[channel][k]), times[k]);
-  endfunction
-
-  function bit [511:0] dump_at(int channel, longint unsigned t);
-    if (env.dumps.exists(channel))
-      foreach (env.dumps[channel][n])
-      if (record_time(env.dumps[channel][n]) == t) return env.dumps[channel][n];
-    return '0;
-  endfunction
-
-  function bit flag(bit [511:0] record, int position);
-    return ((record_flags(record) >> position) & 1) == 1;
-  endfunction
-
   function void check_aims();
     int channel;
     bit [511:0] record;
@@ -546,55 +602,6 @@ restart and a positive prompt", channel, result[10:0], result[16], sync_restart_
     if (!count.exists(latch_blocks[k]) || count[latch_blocks[k]] != env.num_channels)
       $error("%0d LATCH records on block %0d, %0d channels run", count.exists(latch_blocks[k]
              ) ? count[latch_blocks[k]] : 0, latch_blocks[k], env.num_channels);
-  endfunction
-
-  // Per channel and record type the generation never goes back, a SWAP raises it, a dump that
-  // opens one is flagged first of generation and no other is, the dump at a swap epoch closes
-  // the generation before it, and no record repeats
-  function void check_generations(string what);
-    int last[string];
-    bit seen[string];
-    int checks = 0;
-    if (env.overflow_total != 0)
-      $error("%s: %0d records dropped, the invariants need every record", what,
-             env.overflow_total);
-    foreach (env.records[n]) begin
-      bit [511:0] record = env.records[n];
-      int kind = record_type(record);
-      int channel = record_channel(record);
-      int generation = record_generation(record);
-      string stream = $sformatf("%0d/%0d", kind, channel);
-      string key = $sformatf("%s/%0d", stream, record_time(record));
-      if (!(kind inside {REC_DUMP, REC_UPDATE, REC_SWAP, REC_LATCH})) continue;
-      checks++;
-      if (seen.exists(key)) $error("%s: %s repeats an earlier record", what, record_name(record));
-      seen[key] = 1;
-      if (last.exists(stream)) begin
-        int step = (generation - last[stream]) & 16'hffff;
-        if (step >= 16'h8000)
-          $error("%s: %s after generation %0d", what, record_name(record), last[stream]);
-        if (kind == REC_SWAP && step == 0)
-          $error("%s: %s does not raise the generation", what, record_name(record));
-        if (kind inside {REC_DUMP, REC_UPDATE} && step != 0 && !flag(record, FLAG_FIRST_OF_GEN))
-          $error("%s: %s opens a generation without the first-of-generation flag", what,
-                 record_name(record));
-        if (kind inside {REC_DUMP, REC_UPDATE} && step == 0 && flag(record, FLAG_FIRST_OF_GEN))
-          $error("%s: %s is flagged first of a generation already open", what,
-                 record_name(record));
-      end
-      last[stream] = generation;
-      if (kind == REC_SWAP) begin
-        bit [511:0] closing = dump_at(channel, record_time(record));
-        if (closing != '0 && ((record_generation(closing) + 1) & 16'hffff) != generation)
-          $error("%s: %s follows a dump of generation %0d at its epoch", what,
-                 record_name(record), record_generation(closing));
-      end
-    end
-    $display("%s: %0d channel records checked for generations and repeats", what, checks);
-  endfunction
-
-  function bit same_record(bit [511:0] a, bit [511:0] b);
-    return a[31:0] == b[31:0] && a[511:64] == b[511:64];
   endfunction
 
   // Dumps and latches of the channels that no command addressed, against the run without

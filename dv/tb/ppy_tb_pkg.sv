@@ -22,6 +22,7 @@ package ppy_tb_pkg;
   `include "ppy_tb_loop_tests.svh"
   `include "ppy_tb_random_tests.svh"
   `include "ppy_tb_epoch_tests.svh"
+  `include "ppy_tb_last_sample_tests.svh"
 
   function automatic ppy_tb_test make_test(string name, ppy_tb_env env);
     ppy_tb_test_smoke smoke;
@@ -205,7 +206,9 @@ package ppy_tb_pkg;
       default: begin
         ppy_tb_test search_test = make_search_test(name, env);
         ppy_tb_test epoch_test = make_epoch_test(name, env);
+        ppy_tb_test last_sample_test = make_last_sample_test(name, env);
         if (search_test != null) return search_test;
+        if (last_sample_test != null) return last_sample_test;
         return epoch_test != null ? epoch_test : make_random_test(name, env);
       end
     endcase

@@ -816,6 +816,18 @@ def main():
         Scenario("epoch_on_block_start", rng, 1, 256, 4, 3, 1, 2, 26,
                  recfg=(9, 1, 3, 2, (64, 0, 16)), latch_after=12, gap_block=7, block_aligned=True),
     ]
+    # A code rate word just below 2^31 moves the code by 511.5 chips less 1,023 LSBs across a
+    # block. Block 6 starts 511.25 chips before the code end, so its epoch is on sample 1,023
+    # (7,167), where the RECFG taken after block 5 swaps.
+    last = Scenario("epoch_on_last_sample", np.random.default_rng(1023), 0, 1023, 2, 1, 1, 4, 12,
+                    recfg=(5, 3, 9, 2, (0, 0, 0)), bws=(0, 0, 0))
+    last.chip_rate, last.doppler, last.ratio = 0x7FFF_FFFF, 0, 0
+    last.sref, last.chip_ref, last.frac_ref = 0, 508, 0x30000
+    swaps = [get(rec, 64, 48) for recs in reference(last, gains).values() for rec in recs
+             if get(rec, 0, 8) == REC_SWAP]
+    if swaps != [7167]:
+        raise SystemExit("epoch_on_last_sample: swaps at %s, 7167 expected" % swaps)
+    scenarios.append(last)
     lines = ["E"]
     for sc in scenarios:
         lines += emit(sc, gains)
