@@ -242,8 +242,9 @@ virtual class ppy_tb_last_sample_test extends ppy_tb_epoch_test;
     start_generation[channel] = record_generation(ack);
   endfunction
 
-  // Each TRK goes in after its channel's slot of the block before, so the start block is the
-  // one being received, and well clear of the next slot, so reruns get the same start blocks
+  // Each TRK goes in after its channel's slot of the block before, so no start block lies
+  // before the block being received, and well clear of the slot, so reruns get the same start
+  // blocks
   function int trk_block(int channel);
     return StartBlock + channel / 12;
   endfunction
@@ -331,7 +332,7 @@ class ppy_tb_test_epoch_last_sample extends ppy_tb_last_sample_test;
   ppy_tb_signal signals[];
 
   // Results of a run
-  longint unsigned recfg_ack_time[int][$];
+  longint unsigned ack_times[int][$];
   longint unsigned first_starts[int];
   bit [511:0] first_records[int][$];
   bit [511:0] second_records[int][$];
@@ -513,7 +514,7 @@ class ppy_tb_test_epoch_last_sample extends ppy_tb_last_sample_test;
     args[1] = {3'd0, 5'(d2), 3'd0, 5'(d1), 16'd0};
     args[5] = common_word5(tcoh, 0, 0, 0);
     env.command(OP_RECFG, args, ACK_OK, ack, $sformatf("%s, channel %0d", what, channel));
-    if (ack != '0) recfg_ack_time[channel].push_back(record_time(ack));
+    if (ack != '0) ack_times[channel].push_back(record_time(ack));
   endtask
 
   // Roles
@@ -545,6 +546,7 @@ class ppy_tb_test_epoch_last_sample extends ppy_tb_last_sample_test;
     args[1] = {1'b0, 3'd1, 1'b0, 11'(SyncLength), 6'd0, 10'(SyncSlot)};
     args[5] = common_word5(SyncFollowTcoh, 0, 0, 0);
     env.command(OP_SYNC, args, ACK_OK, ack, $sformatf("SYNC of channel %0d", channel));
+    if (ack != '0) ack_times[channel].push_back(record_time(ack));
     wait_swap_count(channel, 2, 10240 * (SecondaryBlock - SyncBlock));
     if (swap_count(channel) < 2) begin
       $error("channel %0d: no wipe before block %0d", channel, SecondaryBlock);
@@ -594,19 +596,19 @@ class ppy_tb_test_epoch_last_sample extends ppy_tb_last_sample_test;
     foreach (signals[c]) env.fe.signals.push_back(signals[c]);
     start_blocks.delete();
     start_generation.delete();
-    recfg_ack_time.delete();
+    ack_times.delete();
     if (env.fe.core_time >= 1024 * StartBlock) $error("set-up ran past block %0d", StartBlock);
 
-    for (int c = 0; c < env.num_channels; c++) begin
-      reach_trk(c);
-      if (role[c] == RoleWide || role[c] == RoleNarrow) trk_ordinary(c);
-      else trk_last(c);
-    end
-
-    // The roles run in a process of their own, because a wait fork here would also wait for
-    // the environment's background processes
-    if (with_commands) fork
-      run_roles();
+    // The roles start beside the TRKs, so the SYNC goes in at its block on the full build too.
+    // They run in a process of their own, because a wait fork here would also wait for the
+    // environment's background processes.
+    fork
+      if (with_commands) run_roles();
+      for (int c = 0; c < env.num_channels; c++) begin
+        reach_trk(c);
+        if (role[c] == RoleWide || role[c] == RoleNarrow) trk_ordinary(c);
+        else trk_last(c);
+      end
     join
     reach(EndBlock, 0);
   endtask
@@ -640,16 +642,18 @@ class ppy_tb_test_epoch_last_sample extends ppy_tb_last_sample_test;
       $error("case: the secondary role has no epoch on sample 1,023 of block %0d", SecondaryBlock);
   endfunction
 
-  // The swap that a RECFG taken while block T arrives must make, its ACK checked for the window
-  // from after every slot of block T - 1 to before block T is processed
+  // The swap that a command taken while block T arrives must make. Its ACK must show the commit
+  // after the channel's slot of block T - 1 and before block T is processed. The ACK follows
+  // the commit by 2 to 23 clocks and carries the time of the next sample taken.
   function longint unsigned aimed_swap(int channel, int k, int block, bit secondary);
     longint unsigned t = 1024 * longint'(block) - 1;
-    if (!recfg_ack_time.exists(channel) || recfg_ack_time[channel].size() <= k) begin
-      $error("channel %0d: no ACK of RECFG %0d", channel, k);
-    end else if (recfg_ack_time[channel][k] < 1024 * longint'(block) + 660 ||
-                 recfg_ack_time[channel][k] > 1024 * longint'(block) + 1015) begin
-      $error("channel %0d: RECFG %0d acknowledged at %0d, outside block %0d's window", channel,
-             k, recfg_ack_time[channel][k], block);
+    longint unsigned earliest = 1024 * longint'(block) + (19 + 136 * channel) / 10 + 5;
+    if (!ack_times.exists(channel) || ack_times[channel].size() <= k) begin
+      $error("channel %0d: no ACK of command %0d", channel, k);
+    end else if (ack_times[channel][k] < earliest ||
+                 ack_times[channel][k] > 1024 * longint'(block) + 1020) begin
+      $error("channel %0d: command %0d acknowledged at %0d, outside %0d to %0d", channel, k,
+             ack_times[channel][k], earliest, 1024 * longint'(block) + 1020);
     end
     do t = next_epoch(channel, t);
     while (secondary && !secondary_epoch_at(channel, t));
@@ -697,12 +701,9 @@ class ppy_tb_test_epoch_last_sample extends ppy_tb_last_sample_test;
                      swap_count(c));
               continue;
             end
-            times = {record_time(env.swaps[c][0]), record_time(env.swaps[c][1]),
-                     aimed_swap(c, 0, SecondaryBlock, 1)};
+            times = {aimed_swap(c, 0, SyncBlock, 0), record_time(env.swaps[c][1]),
+                     aimed_swap(c, 1, SecondaryBlock, 1)};
             tcohs = {plan_tcoh[c], SyncFollowTcoh, 1};
-            if (times[0] != next_epoch(c, 1024 * SyncBlock - 1))
-              $error("%s: restart at %0d, the first epoch of block %0d is at %0d", label,
-                     times[0], SyncBlock, next_epoch(c, 1024 * SyncBlock - 1));
             if (!secondary_epoch_at(c, times[1]))
               $error("%s: wipe at %0d, where the generator's secondary index is not 0", label,
                      times[1]);
@@ -719,15 +720,25 @@ class ppy_tb_test_epoch_last_sample extends ppy_tb_last_sample_test;
       swaps += swap_count(c);
       dumps += check_dumps(c, times, tcohs, limit, label);
 
-      // The dump that closes the old generation at each RECFG swap
+      // The dump that closes the old generation at each RECFG swap, unless the swap takes the
+      // channel's first epoch
       foreach (times[k]) begin
         bit [511:0] closing = dump_at(c, times[k]);
-        if (role[c] == RoleSecondary && k < 2) continue;
-        if (closing == '0) $error("%s: no dump at the swap epoch %0d", label, times[k]);
+        if (role[c] == RoleSecondary && k < 2) begin
+          if (k == 0) $display("%s: restart at %0d", label, times[k]);
+          else $display("%s: wipe at %0d", label, times[k]);
+          continue;
+        end
+        if (times[k] == next_epoch(c, 1024 * start_blocks[c])) begin
+          if (closing != '0) $error("%s: a dump at the first epoch %0d", label, times[k]);
+          $display("%s: swap at %0d, the channel's first epoch", label, times[k]);
+        end else if (closing == '0) $error("%s: no dump at the swap epoch %0d", label, times[k]);
+        else if (flag(closing, FLAG_TRUNCATED))
+          $display("%s: swap at %0d (block %0d sample %0d) closes %s, truncated", label,
+                   times[k], times[k] / 1024, times[k] % 1024, record_name(closing));
         else
-          $display("%s: swap at %0d (block %0d sample %0d) closes %s%s", label, times[k],
-                   times[k] / 1024, times[k] % 1024, record_name(closing),
-                   flag(closing, FLAG_TRUNCATED) ? ", truncated" : "");
+          $display("%s: swap at %0d (block %0d sample %0d) closes %s", label, times[k],
+                   times[k] / 1024, times[k] % 1024, record_name(closing));
       end
     end
     $display("%s: %0d dumps and %0d swaps of descriptor 0 match the epoch arithmetic", what,

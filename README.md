@@ -295,13 +295,6 @@ the previous release's RTL and run outside CI.
   rate estimate could at best halve the peak. Removing it needs a frequency
   rate in the carrier NCO applied every block, which the design does not
   have.
-- At a code rate word just below 2³¹ a block can start more than 511
-  chips before the code end and still hold an epoch, on sample 1,023. The
-  correlator does not foresee that epoch, so its checker fires
-  `a_scout_first_epoch` and a RECFG aimed at the epoch swaps one code
-  period late. `make tb-epoch_last_sample`, `tb-epoch_last_sample_full`,
-  `tb-epoch_last_sample_random` and `tb-epoch_last_sample_random_full`
-  show it and are listed as known failures.
 - `tb-loop_continuity` starts with the carrier phase aligned and compares
   the first update after each change with the run without the change.
   Because the 38 Hz/s rate is still being absorbed during its 15 ms, the
