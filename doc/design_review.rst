@@ -551,8 +551,10 @@ the rows marked R8.
        from the rate 0x7FDF_F7FE up (at 0x7FFF_FFFF with a fraction of
        0x8000_03FF or more). The microarchitecture's Setup and the epoch
        scout section gives this reach.
-     - ``make tb-epoch_last_sample``, ``make tb-epoch_last_sample_full``
-       and ``make test-correlator``.
+     - ``make tb-epoch_last_sample``, ``make tb-epoch_last_sample_full``,
+       ``make tb-epoch_last_sample_random``,
+       ``make tb-epoch_last_sample_random_full`` and
+       ``make test-correlator``.
    * - R8-3
      - Two sentences of Loop arithmetic, Filter update stopped being true
        once sums into *C* saturate. With *C* at 0x7FFF_FFFF ×
