@@ -110,7 +110,7 @@ platform.
 | PLL and DLL noise bandwidth with the one-block update lag, 31.875 Hz on 2,046 samples and at 1 ms | within 3% of Bn | PLL 0.993 to 1.002, DLL 1.004 to 1.027 of Bn without noise, DLL 1.000 and 1.002 with a 0.01 chip dither | `make test-loops-update-lag` |
 | carrier word after a bandwidth RECFG cut 1 ms into a 20 ms and a 100 ms interval, 51 Hz/s | within the run without the RECFG (0.0081 Hz and 0.0210 Hz) | 0.0024 Hz and 0.0047 Hz | `make test-loops-truncated-swap` |
 | handoff code phase, BPSK, sub-lane offsets | within a quarter chip | 0.136 chip at spc 1, 0.073 chip at spc 2, 0.129 chip across the code wrap (largest) | `make tb-acq_handoff_sweep1`, `make tb-acq_handoff_sweep2`, `make tb-acq_handoff_wrap` |
-| line and branch coverage of the RTL | 90% | 98.3% of lines, 98.1% of branches; 330 of 534 cover-point bins hit, 123 excluded as unable to occur with a reason each | `make coverage` |
+| line and branch coverage of the RTL | 90% | 98.3% of lines, 98.1% of branches; 322 of 534 cover-point bins hit, 123 excluded as unable to occur with a reason each | `make coverage` |
 | search cost a lane, 64 to 128 lanes | at most 600 cells | 554.4 cells ((187,425 - 151,944) / 64) | `make synth-unit UNIT=ppy_search UNIT_LANES=64` and `UNIT_LANES=128` |
 
 The FLL-assisted carrier loop has no target of its own. A 10 Hz PLL with a
@@ -270,9 +270,9 @@ both run outside CI.
   search have not been laid out.
 - CI does not fit 60 minutes on two cores. On eight cores, on a clean
   clone with an empty compiler cache and an empty HOME, `.ci/run` passed in
-  23 minutes: lint 41 s and elab 32 s (side by side), formal 27 s, test
-  with its coverage builds 1,064 s, coverage 4 s, mutants 229 s. Its CPU
-  time was not measured. An earlier run with eight fewer suite entries used
+  21 minutes: lint 47 s and elab 29 s (side by side), formal 37 s, test
+  with its coverage builds 929 s, coverage 3 s, mutants 230 s. Its CPU
+  time was not measured. An earlier run with 14 fewer suite entries used
   148 CPU-minutes, so two cores would need well over 70 minutes, and an
   earlier run of `taskset -c 0,1 bash .ci/run` had spent 89 minutes when
   its mutant step began. Of a top-level test's time about 80% is the RTL's
@@ -344,14 +344,28 @@ both run outside CI.
 - The channel manager's unit test expects BUSY for a RECFG committed in the
   same clock as a sync result, where the specification gives OK. No suite
   seed reaches that case.
-- 81 of the 411 cover-point bins that can occur are not hit: mid- and
-  long-code SYNC with K above 2 or 1 (jobs too long for the suite), SYNC
-  with an illegal K, a SYNC pushed while the channel syncs, a RECFG at a
-  secondary epoch on a group edge, resets during most activities (a core
-  reset is seen only during a record burst and a front-end reset only
-  during capture, search and sync), and three bins of the rate-limit runs
-  (a 64-chip code written at the limit by the loops, an ACQ at the edge of
-  the Doppler word range, and a rate-edge ACQ answered `BUSY`).
+- 89 of the 411 cover-point bins that can occur are not hit (`make
+  coverage`):
+  - 63 SYNC bins: the result and wipe of every mid- and long-code job
+    (jobs too long for the suite), the acceptance or rejection of a long
+    code at every K and of a mid-length code at K of 2 to 6, a short
+    code's wipe at K of 4 and 6, rejection at 5 and result at 6, and SYNC
+    with an illegal K;
+  - a SYNC pushed while the channel syncs (2), a `BAD_BANDWIDTH`
+    acknowledgment, and a RECFG or a wipe swap at a secondary epoch on a
+    group edge (2);
+  - 15 reset bins: a core reset is seen only during a record burst and a
+    front-end reset only during capture and search;
+  - five bins of the rate-limit runs: a 64-chip and a mid-length code
+    written at the limit by the loops, a TRK of a mid-length code at the
+    limit, an ACQ at the edge of the Doppler word range and a rate-edge
+    ACQ answered `BUSY`;
+  - a windowed search at fold 1 and spc 1.
+
+  The random runs choose their commands from what the block has answered,
+  so a change in record timing sends them another way. On this release 9
+  of the 16 random runs hit other bins than on the previous release, and
+  11 of the bins above were hit by them there.
 - `make tb-long-sync_l1c_full` (L1C pilot, 1,800-bit secondary code,
   K = 1) has not been run to completion, because the job is 18 s of signal,
   about 50 to 80 hours of simulation. `make tb-long-sync_l5q_real` (168 ms
