@@ -15,7 +15,9 @@ SYNTH_SOURCE_LIST ?= $(RTL)/ppy_src.f
 
 # The flow runs in a clean make environment, so options of this make do not
 # leak into its variables. Logs go to the work area and the last lines are
-# shown when a step fails.
+# shown when a step fails. Placement, repair and routing use every core of
+# the machine unless FLOW_CORES says otherwise.
+FLOW_CORES ?= $(shell nproc 2>/dev/null || echo 2)
 # $(1) work area, $(2) design, $(3) channels, $(4) lanes, $(5) flow target
 define orfs
 	@test -n "$(FLOW_HOME)" -a -d "$(FLOW_HOME)/platforms/asap7" || { echo "FLOW_HOME must point at the OpenROAD flow with the ASAP7 platform"; false; }
@@ -24,7 +26,7 @@ define orfs
 	@env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	  DESIGN_CONFIG=$(SYNTH_CONFIG) DESIGN_NAME=$(2) WORK_HOME=$(abspath $(1)) \
 	  PPY_NUM_CHANNELS=$(3) PPY_NUM_LANES=$(4) PPY_SOURCE_LIST=$(abspath $(SYNTH_SOURCE_LIST)) \
-	  NUM_CORES=2 $(5) \
+	  NUM_CORES=$(FLOW_CORES) $(5) \
 	  >$(1)/flow_$(5).log 2>&1 || { tail -n 40 $(1)/flow_$(5).log; false; }
 endef
 
