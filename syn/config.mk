@@ -46,8 +46,23 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Layout
-export CORE_UTILIZATION ?= 40
+#
+# At 40% utilization, 0.55 placement density and 2 um macro halos the layout
+# size left global routing with overflow in small hot spots, so the cells are
+# spread thinner and the macros kept further apart.
+export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.55
-export MACRO_PLACE_HALO = 2 2
+export PLACE_DENSITY ?= 0.40
+export MACRO_PLACE_HALO = 4 4
+export IO_CONSTRAINTS = $(PPY_SYN_DIR)/io_pins.tcl
+
+# Clock tree
+#
+# The default clusters the RAM macros' clock pins over up to a third of the
+# die, and the register tree is then padded with delay buffers to match that
+# long macro tree. Small macro clusters and longer buffer spacing cut the
+# insertion delay that the port budgets have to absorb.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
+	-macro_clustering_size 4 -macro_clustering_max_diameter 50 \
+	-distance_between_buffers 250

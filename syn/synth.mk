@@ -18,6 +18,7 @@ SYNTH_SOURCE_LIST ?= $(RTL)/ppy_src.f
 # shown when a step fails. Placement, repair and routing use every core of
 # the machine unless FLOW_CORES says otherwise.
 FLOW_CORES ?= $(shell nproc 2>/dev/null || echo 2)
+
 # $(1) work area, $(2) design, $(3) channels, $(4) lanes, $(5) flow target
 define orfs
 	@test -n "$(FLOW_HOME)" -a -d "$(FLOW_HOME)/platforms/asap7" || { echo "FLOW_HOME must point at the OpenROAD flow with the ASAP7 platform"; false; }
