@@ -66,3 +66,4 @@ export IO_CONSTRAINTS = $(PPY_SYN_DIR)/io_pins.tcl
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
 	-macro_clustering_size 4 -macro_clustering_max_diameter 50 \
 	-distance_between_buffers 250
+export POST_CTS_TCL = $(PPY_SYN_DIR)/cts_hold.tcl
