@@ -164,10 +164,12 @@ synthesis at 2.0 GB on a loaded machine:
 The worst setup slack is +514.7 ps with no failing endpoint, on a path
 from the code memory's primary streamer into its host write ready, and
 the crossing bounds hold with the slacks of the ingress table below. The
-previous release gave 641,656 cells and +500.8 ps. Both top-level runs
-were made on this release's RTL. The search, channel manager and sync
-unit did not change, so their differences between the runs come from the
-flow alone.
+previous release gave 641,656 cells and +500.8 ps. A second `make synth`
+of the same RTL gave the same figures in 32 minutes of synthesis on a
+machine shared with layout runs, and the layout settings do not enter
+synthesis. Both top-level runs were made on this release's RTL. The
+search, channel manager and sync unit did not change, so their
+differences between the runs come from the flow alone.
 
 Units on their own:
 
@@ -198,8 +200,13 @@ and the two channel manager runs predate the TMBOC changes, which add one
 constant to the loops and one flop a channel to the manager, and the
 48-channel loops run also predates the saturating code rate additions.
 
-Two units have been taken through layout, from the same config and SDC,
-each routed with no router DRC violation:
+`make pnr` lays out the whole top at the layout size of 8 channels and 64
+lanes, so every unit is placed and routed in one layout from the one config
+and SDC. It does not pass yet (see the known issues). `syn/README.rst`
+explains the floorplan and clock-tree settings.
+
+Two units have also been taken through layout on their own, from the same
+config and SDC, each routed with no router DRC violation:
 
 | unit | cells after layout | setup slack, slow / fast | hold slack, slow / fast | peak memory | wall time | make target |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -222,10 +229,10 @@ not repeated. It ran on a loaded machine and needed 4,172 hold buffers on
 its input paths (see `syn/README.rst`). Its setup figures were read by an
 earlier report that gave each clock the slack of the last path group ending
 on it rather than the worst, which after layout can be the reset recovery
-group, so its worst setup slack may be lower than listed. The layouts of
-the code memory, the host and the channel manager stop in clock-tree
-synthesis, and `make pnr` of the whole top stops in floorplanning, see the
-known issues.
+group, so its worst setup slack may be lower than listed. Laid out alone,
+the code memory, the host and the channel manager stopped in clock-tree
+synthesis, see the known issues. Neither unit layout above was repeated
+after the layout settings changed.
 
 The synthesized top at 8 channels and 64 lanes also runs in Icarus with the
 platform's RVT cell models and our own RAM macro models, with zero delays.
@@ -249,13 +256,23 @@ both run outside CI.
   adders. Every other budget of that size is met. The channel manager at 48
   channels is 92,816 cells in the full-size run, because its per-channel
   control state is in flops.
-- `make pnr` at 8 channels and 64 lanes stopped twice in floorplanning. With
-  the 2 um macro halos of the config, the power grid could not repair a
-  channel between two of the 139 RAM macros (PDN-0179, 38 minutes with
-  synthesis, 1.9 GB). With 10 um halos the macros left no room for the
-  standard cells (MPL-0065, 9 minutes), so the config keeps 2 um. Both runs
-  used the previous release's RTL. At about 300,000 cells the design would
-  in any case take these machines many hours to route.
+- `make pnr` does not pass yet. At 8 channels and 64 lanes the synthesized
+  top is 297,221 cells with 140 RAM macros. The layout of this release was
+  stopped in clock-tree synthesis, 2 hours 20 minutes after its floorplan
+  began on eight cores shared with other builds, while the flow's hold
+  repair was still at work. Global and detailed routing and the routed
+  timing report at both corners were not reached, so no routed figure
+  exists. Floorplanning took 8 minutes and placement 89. After the clock
+  tree, the flow's setup repair left 22 endpoints at up to -9.8 ps (103.6 ps
+  in all), in the search's replica units, with placement wire estimates.
+  The hold repair had reached -1,347 ps on the host's input registers from
+  12,980 failing endpoints when the run was stopped, before the second
+  hold repair that the config adds. Under the previous settings (40%
+  utilization, 0.55 density, 2 um halos, default clock tree) `make pnr`
+  failed in global routing with 880 overflows after five hours. A run of
+  the same flow steps with the present floorplan and the former clock-tree
+  settings, stopped after global routing, routed with no overflow. A full
+  layout at this size takes well over six hours on these machines.
 - Layout unit by unit (`make pnr-unit`) stops in clock-tree synthesis in
   three units, each time in the hold repair of paths from input ports that
   the SDC lets arrive 30 ps after the ideal clock edge while the unit's
@@ -266,17 +283,19 @@ both run outside CI.
   ps left) and the channel manager (2,554 endpoints, 6,029 buffers, -143.2
   ps left) failed once each when the flow's buffer limit was reached. Giving
   the ports' minimum delays the clock latency of the neighbouring unit would
-  change a constraint and has not been done. The correlator, loops and
-  search have not been laid out.
-- CI does not fit 60 minutes on two cores. On eight cores, on a clean
-  clone with an empty compiler cache and an empty HOME, `.ci/run` passed in
-  21 minutes: lint 47 s and elab 29 s (side by side), formal 37 s, test
-  with its coverage builds 929 s, coverage 3 s, mutants 230 s. Its CPU
-  time was not measured. An earlier run with 14 fewer suite entries used
-  148 CPU-minutes, so two cores would need well over 70 minutes, and an
-  earlier run of `taskset -c 0,1 bash .ci/run` had spent 89 minutes when
-  its mutant step began. Of a top-level test's time about 80% is the RTL's
-  own evaluation.
+  change a constraint and has not been done. These runs predate the
+  present floorplan and clock-tree settings and the second hold repair, and
+  were not repeated. The correlator, loops and search have not been laid
+  out on their own, only inside `make pnr`, which has not completed.
+- CI does not fit 60 minutes on two cores. On eight cores shared with two
+  layout runs, on a clean clone with an empty compiler cache and an empty
+  HOME, `.ci/run` passed in 44 minutes: lint 52 s and elab 54 s (side by
+  side), formal 52 s, test with its coverage builds 1,980 s, coverage 6 s,
+  mutants 519 s, with 178 CPU-minutes in all, so two cores would need
+  well over 80 minutes. On the same machine without other work the
+  previous release took 21 minutes, and an earlier run of
+  `taskset -c 0,1 bash .ci/run` had spent 89 minutes when its mutant step
+  began. Of a top-level test's time about 80% is the RTL's own evaluation.
 - PLL variance at 25 dB-Hz with a 2 Hz DLL is 1.190 (95% interval 1.157 to
   1.224) and 1.160 (1.139 to 1.182) times the formula against a 15% limit,
   at Doppler rates of 0 and -1 Hz/s (`make pll-variance-point0` and
