@@ -47,9 +47,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Layout
 #
-# At 40% utilization, 0.55 placement density and 2 um macro halos the layout
-# size left global routing with overflow in small hot spots, so the cells are
-# spread thinner and the macros kept further apart.
+# At 40% utilization, 0.55 placement density and 2 um macro halos the whole
+# top at the layout size left global routing with overflow in small hot
+# spots, so the cells are spread thinner and the macros kept further apart.
 export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -57,13 +57,9 @@ export PLACE_DENSITY ?= 0.40
 export MACRO_PLACE_HALO = 4 4
 export IO_CONSTRAINTS = $(PPY_SYN_DIR)/io_pins.tcl
 
-# Clock tree
+# Clock tree and timing repair
 #
-# The default clusters the RAM macros' clock pins over up to a third of the
-# die, and the register tree is then padded with delay buffers to match that
-# long macro tree. Small macro clusters and longer buffer spacing cut the
-# insertion delay that the port budgets have to absorb.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
-	-macro_clustering_size 4 -macro_clustering_max_diameter 50 \
-	-distance_between_buffers 250
-export POST_CTS_TCL = $(PPY_SYN_DIR)/cts_hold.tcl
+# The clock tree is built with the flow's defaults. Setup and hold are
+# repaired after it by cts_repair.tcl instead of the flow's own pass.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PPY_SYN_DIR)/cts_repair.tcl

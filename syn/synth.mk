@@ -4,8 +4,8 @@
 # make synth-unit UNIT=<module> one unit on its own, report in
 #                               build/synth/<module>_<channels>x<lanes>/report.txt
 #                               (SYNTH_SOURCE_LIST=<file list> for a unit not yet in rtl/ppy_src.f)
-# make pnr                      layout of ppy_top at 8 channels and 64 lanes
-# make pnr-unit UNIT=<module>   layout of one unit at 8 channels and 64 lanes
+# make pnr                      layout of every unit at 8 channels and 64 lanes, one after another
+# make pnr-unit UNIT=<module>   layout of one unit (or of ppy_top) at 8 channels and 64 lanes
 
 SYN_DIR := syn
 SYNTH_BUILD := $(BUILD)/synth
@@ -84,18 +84,19 @@ synth-unit:
 	$(call orfs,$(SYNTH_UNIT_BUILD),$(UNIT),$(UNIT_CHANNELS),$(UNIT_LANES),synth)
 	$(call sta_report,$(SYNTH_UNIT_BUILD),$(UNIT),WC,$(call SYNTH_NETLIST,$(SYNTH_UNIT_BUILD),$(UNIT)),$(SYNTH_UNIT_BUILD)/report.txt,$(UNIT) at $(UNIT_CHANNELS) channels and $(UNIT_LANES) lanes by make synth-unit UNIT=$(UNIT): slow corner (ASAP7 RVT SS 0.63 V 100 C) on the synthesized netlist with ideal clocks and no wires,synth)
 
-# Layout at the reduced sizes, then setup and hold on the routed netlist at both corners
-PNR_BUILD := $(SYNTH_BUILD)/pnr
-PNR_RESULTS := $(PNR_BUILD)/results/asap7/ppy_top/base
-PNR_DRC := $(PNR_BUILD)/reports/asap7/ppy_top/base/5_route_drc.rpt
+# Layout unit by unit at 8 channels and 64 lanes. Every unit is laid out
+# even when an earlier one fails, and the target fails if any of them does.
+PNR_UNITS := ppy_ingress ppy_code_mem ppy_correlator ppy_loops ppy_sec_sync ppy_chan_mgr ppy_host ppy_search
 pnr:
-	$(call orfs,$(PNR_BUILD),ppy_top,8,64,finish)
-	@test -f $(PNR_DRC) || { echo "$(PNR_DRC) missing"; false; }
-	@! grep -q "violation type:" $(PNR_DRC) || { echo "router DRC violations in $(PNR_DRC)"; false; }
-	$(call sta_report,$(PNR_BUILD),ppy_top,WC,$(PNR_RESULTS)/6_final.v,$(PNR_BUILD)/report_slow.txt,ppy_top at 8 channels and 64 lanes by make pnr: slow corner (ASAP7 RVT SS 0.63 V 100 C) on the routed netlist,layout,$(PNR_RESULTS)/6_final.spef)
-	$(call sta_report,$(PNR_BUILD),ppy_top,BC,$(PNR_RESULTS)/6_final.v,$(PNR_BUILD)/report_fast.txt,ppy_top at 8 channels and 64 lanes by make pnr: fast corner (ASAP7 RVT FF 0.77 V 25 C) on the routed netlist,layout,$(PNR_RESULTS)/6_final.spef)
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "make pnr: layout fails for$$failed"; false; }; \
+	echo "make pnr: every unit passes"
 
-# Layout of one unit at the reduced sizes, from the same config and SDC
+# Layout of one unit at the reduced sizes, from the same config and SDC, then
+# setup and hold on the routed netlist at both corners
 PNR_UNIT_BUILD = $(SYNTH_BUILD)/pnr_$(UNIT)
 PNR_UNIT_RESULTS = $(PNR_UNIT_BUILD)/results/asap7/$(UNIT)/base
 pnr-unit:
