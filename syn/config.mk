@@ -56,6 +56,7 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.40
 export MACRO_PLACE_HALO = 4 4
 export IO_CONSTRAINTS = $(PPY_SYN_DIR)/io_pins.tcl
+export PRE_IO_PLACEMENT_TCL = $(PPY_SYN_DIR)/io_pins.tcl
 
 # Clock tree and timing repair
 #
